@@ -1,0 +1,88 @@
+// ============================================================================
+// agl_free_list.sv : index pool with a registered head
+// ============================================================================
+
+`include "agl_assert.svh"
+
+module agl_free_list #(
+  parameter int unsigned ENTRIES = 128,
+  parameter int unsigned IDX_WIDTH = $clog2(ENTRIES)
+) (
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  output logic                 avail_o,
+  output logic [IDX_WIDTH-1:0] idx_o,
+  input  logic                 pop_i,
+  input  logic                 push_i,
+  input  logic [IDX_WIDTH-1:0] push_idx_i,
+  output logic                 empty_o,
+  output logic                 full_o
+);
+
+  // A bit vector of free entries. The head is the lowest free entry other
+  // than the one just handed out, and is registered so the pop loop is a
+  // single flop-to-flop step.
+
+  logic [ENTRIES-1:0]   free_q;
+  logic [ENTRIES-1:0]   free_d;
+  logic                 head_valid_q;
+  logic [IDX_WIDTH-1:0] head_q;
+  logic [ENTRIES-1:0]   pick_vec;
+  logic [ENTRIES-1:0]   pick_onehot;
+  logic [IDX_WIDTH-1:0] pick_idx;
+
+  always_comb begin
+    free_d = free_q;
+    if (pop_i) begin
+      free_d[head_q] = 1'b0;
+    end
+    if (push_i) begin
+      free_d[push_idx_i[$clog2(ENTRIES)-1:0]] = 1'b1;
+    end
+  end
+
+  // Next head from the current vector, excluding the head being popped now
+  always_comb begin
+    pick_vec = free_q;
+    if (head_valid_q) begin
+      pick_vec[head_q] = 1'b0;
+    end
+    if (push_i) begin
+      pick_vec[push_idx_i[$clog2(ENTRIES)-1:0]] = 1'b1;
+    end
+  end
+
+  assign pick_onehot = pick_vec & ~(pick_vec - 1'b1);
+
+  always_comb begin
+    pick_idx = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (pick_onehot[i]) begin
+        pick_idx = IDX_WIDTH'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q       <= '1;
+      head_valid_q <= 1'b1;
+      head_q       <= '0;
+    end else begin
+      free_q <= free_d;
+      if (pop_i || !head_valid_q) begin
+        head_valid_q <= |pick_vec;
+        head_q       <= pick_idx;
+      end
+    end
+  end
+
+  assign avail_o = head_valid_q;
+  assign idx_o   = head_q;
+  assign empty_o = !(|free_q);
+  assign full_o  = &free_q;
+
+  `AGL_ASSERT(a_pop_avail, pop_i |-> avail_o)
+  `AGL_ASSERT(a_push_not_free, push_i |-> !free_q[push_idx_i[$clog2(ENTRIES)-1:0]])
+
+endmodule
