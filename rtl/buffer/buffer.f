@@ -1,0 +1,1 @@
+${AGL_ROOT}/rtl/buffer/agl_line_buffer.sv

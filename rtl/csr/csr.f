@@ -1,0 +1,1 @@
+${AGL_ROOT}/rtl/csr/agl_csr.sv

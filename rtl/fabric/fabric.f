@@ -1,0 +1,1 @@
+${AGL_ROOT}/rtl/fabric/agl_fab_engine.sv

@@ -1,0 +1,1 @@
+${AGL_ROOT}/rtl/front/agl_axi_front.sv

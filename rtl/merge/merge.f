@@ -1,0 +1,1 @@
+${AGL_ROOT}/rtl/merge/agl_merge.sv

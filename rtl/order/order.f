@@ -1,0 +1,1 @@
+${AGL_ROOT}/rtl/order/agl_wr_order.sv

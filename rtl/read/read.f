@@ -1,0 +1,1 @@
+${AGL_ROOT}/rtl/read/agl_rd_engine.sv

@@ -1,0 +1,1 @@
+${AGL_ROOT}/rtl/snoop/agl_snoop_hazard.sv
