@@ -1,0 +1,79 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests, models, proofs and synthesis
+# ============================================================================
+
+SHELL      := /bin/bash
+AGL_ROOT   := $(CURDIR)
+export AGL_ROOT
+export TMPDIR ?= /tmp
+
+FILELIST   := rtl/agl_iocb.f
+TOP        := agl_iocb
+BUILD      := build
+PYTHON     ?= python3
+
+# Shipped builds: default, without merge engine, without relaxed ordering
+BUILDS     := default no_merge no_relaxed
+PARAMS_default    :=
+PARAMS_no_merge   := MERGE_EN=0
+PARAMS_no_relaxed := RELAXED_EN=0
+
+vl_params   = $(foreach p,$(PARAMS_$(1)),-G$(p))
+sl_params   = $(foreach p,$(PARAMS_$(1)),-G $(p))
+
+.PHONY: all lint elab test model formal synth mutants clean
+
+all: lint elab test
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "== verilator -Wall ($$b)"; \
+	  verilator --lint-only -Wall rtl/agl_iocb.vlt -f $(FILELIST) \
+	    --top-module $(TOP) $(call vl_params,$$b); \
+	  echo "== slang ($$b)"; \
+	  slang --quiet -f $(FILELIST) --top $(TOP) $(call sl_params,$$b); \
+	done
+	@echo "lint: all builds clean"
+
+# ============================================================================
+# Elaboration checks
+# ============================================================================
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  echo "== yosys ($$b)"; \
+	  ( cd $(BUILD)/elab && yosys -q -l $$b.log \
+	    -p "read_slang -f $(AGL_ROOT)/$(FILELIST) --top $(TOP) $(call sl_params,$$b); script $(AGL_ROOT)/syn/elab_check.ys" && \
+	    mv elab.il $$b.il ); \
+	  if grep -E "^ +connect .* [0-9]+'x+$$" $(BUILD)/elab/$$b.il; then \
+	    echo "elab: undriven nets in $$b"; exit 1; fi; \
+	done
+	@echo "elab: all builds clean"
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+test:
+	$(PYTHON) -m pytest -q dv
+
+# ============================================================================
+# Protocol models, proofs, synthesis
+# ============================================================================
+
+model:
+	bash dv/protocol/run_models.sh
+
+formal:
+	bash dv/formal/run_formal.sh
+
+synth:
+	bash syn/synth.sh
+
+clean:
+	rm -rf $(BUILD)
