@@ -1,1 +1,2 @@
+${AGL_ROOT}/rtl/front/agl_burst_split.sv
 ${AGL_ROOT}/rtl/front/agl_axi_front.sv
