@@ -172,7 +172,7 @@ module agl_burst_split
   assign any_step = beat_step_i || line_step_i;
   assign step_mask = line_step_i ? '1 : size_mask;
   assign step_beats = line_step_i ? line_beats_o : beats_t'(1);
-  assign step_done  = line_step_i ? line_last_o || (beats_q <= line_rest) || one_line_q : burst_last_o;
+  assign step_done = line_step_i ? one_line_q || (beats_q <= line_rest) : burst_last_o;
 
   assign filled_addr = {
     addr_q[ADDR_WIDTH-1:LINE_OFFSET_WIDTH], addr_q[LINE_OFFSET_WIDTH-1:0] | step_mask
