@@ -1,0 +1,321 @@
+// ============================================================================
+// agl_rd_arq.sv : AR acceptance, AR queue and ordering gate
+// ============================================================================
+
+`include "agl_assert.svh"
+
+module agl_rd_arq
+  import agl_pkg::*;
+#(
+    parameter int unsigned AR_QUEUE = 128,
+    localparam int unsigned RAM_ADDR_WIDTH = $clog2(MAX_AR_QUEUE)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  axi_id_t         s_axi_arid_i,
+    input  axi_addr_t       s_axi_araddr_i,
+    input  logic      [7:0] s_axi_arlen_i,
+    input  logic      [2:0] s_axi_arsize_i,
+    input  logic      [1:0] s_axi_arburst_i,
+    input  logic            s_axi_arvalid_i,
+    output logic            s_axi_arready_o,
+
+    input logic         ar_block_i,
+    input order_stamp_t order_stamp_i,
+    input seq_t         commit_seq_i,
+    input contain_t     contain_i,
+
+    output logic                      arq_we_o,
+    output logic [RAM_ADDR_WIDTH-1:0] arq_waddr_o,
+    output logic [ARQ_WORD_WIDTH-1:0] arq_wdata_o,
+    output logic                      arq_re_o,
+    output logic [RAM_ADDR_WIDTH-1:0] arq_raddr_o,
+    input  logic [ARQ_WORD_WIDTH-1:0] arq_rdata_i,
+
+    output logic            gate_valid_o,
+    input  logic            gate_ready_i,
+    output axi_id_t         gate_id_o,
+    output axi_addr_t       gate_addr_o,
+    output logic      [7:0] gate_len_o,
+    output logic      [2:0] gate_size_o,
+    output logic      [1:0] gate_burst_o,
+    output age_t            gate_age_o,
+    output logic            gate_contained_o,
+
+    output logic empty_o
+);
+
+  // ==========================================================================
+  // Entry formats
+  // ==========================================================================
+
+  typedef struct packed {
+    logic       epoch;
+    age_t       age;
+    seq_t       seq;
+    logic [1:0] burst;
+    logic [2:0] size;
+    logic [7:0] len;
+    axi_addr_t  addr;
+    axi_id_t    id;
+  } ar_entry_t;
+
+  typedef struct packed {
+    logic       contained;
+    seq_t       seq;
+    age_t       age;
+    logic [1:0] burst;
+    logic [2:0] size;
+    logic [7:0] len;
+    axi_addr_t  addr;
+    axi_id_t    id;
+  } ar_pass_t;
+
+  localparam int unsigned ENTRY_WIDTH = $bits(ar_entry_t);
+  localparam int unsigned PASS_WIDTH = $bits(ar_pass_t);
+  localparam int unsigned PTR_WIDTH = (AR_QUEUE > 1) ? $clog2(AR_QUEUE) : 1;
+  localparam int unsigned COUNT_WIDTH = $clog2(AR_QUEUE + 1);
+  localparam int unsigned PF_DEPTH = 3;
+  localparam int unsigned PF_COUNT_WIDTH = $clog2(PF_DEPTH + 1);
+
+  // ==========================================================================
+  // AR acceptance
+  // ==========================================================================
+  // The stamp is taken with the request in its acceptance cycle, so an AW
+  // accepted in the same cycle is already counted by order_stamp_i.
+
+  ar_entry_t accept_entry;
+  logic      skid_ready;
+  logic      skid_in_valid;
+  logic      in_valid;
+  logic      in_ready;
+  ar_entry_t in_entry;
+  logic      accept_open_q;
+
+  always_comb begin
+    accept_entry       = '0;
+    accept_entry.id    = s_axi_arid_i;
+    accept_entry.addr  = s_axi_araddr_i;
+    accept_entry.len   = s_axi_arlen_i;
+    accept_entry.size  = s_axi_arsize_i;
+    accept_entry.burst = s_axi_arburst_i;
+    accept_entry.seq   = order_stamp_i.strict_seq;
+    accept_entry.age   = order_stamp_i.age;
+    accept_entry.epoch = contain_i.epoch;
+  end
+
+  // Ready stays low in reset and in the cycle the reset is released
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_open_q <= 1'b0;
+    end else begin
+      accept_open_q <= 1'b1;
+    end
+  end
+
+  assign s_axi_arready_o = skid_ready && accept_open_q && !ar_block_i;
+  assign skid_in_valid   = s_axi_arvalid_i && s_axi_arready_o;
+
+  agl_skid #(
+      .WIDTH(ENTRY_WIDTH)
+  ) u_ar_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(skid_in_valid),
+      .ready_o(skid_ready),
+      .data_i (accept_entry),
+      .valid_o(in_valid),
+      .ready_i(in_ready),
+      .data_o (in_entry)
+  );
+
+  // ==========================================================================
+  // Queue RAM pointers
+  // ==========================================================================
+
+  logic [     PTR_WIDTH-1:0] wr_ptr_q;
+  logic [     PTR_WIDTH-1:0] rd_ptr_q;
+  logic [   COUNT_WIDTH-1:0] ram_count_q;
+  logic                      ram_empty;
+  logic                      ram_full;
+  logic                      read_pending_q;
+  logic [PF_COUNT_WIDTH-1:0] pf_count;
+  logic                      pf_space;
+  logic                      push;
+  logic                      bypass;
+  logic                      ram_write;
+  logic                      ram_read;
+
+  function automatic logic [PTR_WIDTH-1:0] next_ptr(logic [PTR_WIDTH-1:0] ptr);
+    return (ptr == PTR_WIDTH'(AR_QUEUE - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign ram_empty = (ram_count_q == '0);
+  assign ram_full = (ram_count_q == COUNT_WIDTH'(AR_QUEUE));
+  assign in_ready = !ram_full;
+  assign push = in_valid && in_ready;
+
+  // Prefetch room counts the read in flight and ignores this cycle's pop
+  assign pf_space  = ({1'b0, pf_count} + (PF_COUNT_WIDTH + 1)'(read_pending_q))
+                     < (PF_COUNT_WIDTH + 1)'(PF_DEPTH);
+
+  // An AR that finds the RAM empty goes straight into the prefetch stage.
+  // The RAM never reads the word being written, because a read needs an
+  // entry that was written in an earlier cycle.
+  assign bypass = push && ram_empty && !read_pending_q && pf_space;
+  assign ram_write = push && !bypass;
+  assign ram_read = !ram_empty && pf_space;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q       <= '0;
+      rd_ptr_q       <= '0;
+      ram_count_q    <= '0;
+      read_pending_q <= 1'b0;
+    end else begin
+      if (ram_write) begin
+        wr_ptr_q <= next_ptr(wr_ptr_q);
+      end
+      if (ram_read) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+      ram_count_q    <= ram_count_q + COUNT_WIDTH'(ram_write) - COUNT_WIDTH'(ram_read);
+      read_pending_q <= ram_read;
+    end
+  end
+
+  assign arq_we_o    = ram_write;
+  assign arq_waddr_o = RAM_ADDR_WIDTH'(wr_ptr_q);
+  assign arq_wdata_o = ARQ_WORD_WIDTH'(in_entry);
+  assign arq_re_o    = ram_read;
+  assign arq_raddr_o = RAM_ADDR_WIDTH'(rd_ptr_q);
+
+  // ==========================================================================
+  // Head prefetch
+  // ==========================================================================
+
+  logic      pf_push;
+  ar_entry_t pf_push_entry;
+  logic      pf_pop;
+  logic      pf_empty;
+  logic      pf_full;
+  ar_entry_t head;
+
+  assign pf_push       = bypass || read_pending_q;
+  assign pf_push_entry = read_pending_q ? ar_entry_t'(arq_rdata_i[ENTRY_WIDTH-1:0]) : in_entry;
+
+  agl_fifo #(
+      .WIDTH(ENTRY_WIDTH),
+      .DEPTH(PF_DEPTH)
+  ) u_prefetch (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (pf_push),
+      .data_i (pf_push_entry),
+      .full_o (pf_full),
+      .pop_i  (pf_pop),
+      .data_o (head),
+      .empty_o(pf_empty),
+      .count_o(pf_count)
+  );
+
+  // ==========================================================================
+  // Ordering gate
+  // ==========================================================================
+
+  logic     head_ordered;
+  logic     head_open_window;
+  logic     head_closed_window;
+  logic     head_contained;
+  logic     pass_ready;
+  ar_pass_t pass_entry;
+
+  assign head_ordered = seq_ge(commit_seq_i, head.seq);
+  assign head_open_window = contain_i.open && seq_ge(head.seq, contain_i.first_seq);
+  assign head_closed_window = contain_i.closed && (head.epoch != contain_i.epoch) && seq_ge(
+      head.seq, contain_i.first_seq
+  ) && seq_ge(
+      contain_i.last_seq, head.seq
+  );
+  assign head_contained = head_open_window || head_closed_window;
+
+  // A contained read is answered without data, so it need not wait
+  assign pf_pop = !pf_empty && (head_ordered || head_contained) && pass_ready;
+
+  always_comb begin
+    pass_entry           = '0;
+    pass_entry.id        = head.id;
+    pass_entry.addr      = head.addr;
+    pass_entry.len       = head.len;
+    pass_entry.size      = head.size;
+    pass_entry.burst     = head.burst;
+    pass_entry.seq       = head.seq;
+    pass_entry.age       = head.age;
+    pass_entry.contained = head_contained;
+  end
+
+  logic     gate_valid;
+  ar_pass_t gate_entry;
+
+  agl_skid #(
+      .WIDTH(PASS_WIDTH)
+  ) u_pass_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(pf_pop),
+      .ready_o(pass_ready),
+      .data_i (pass_entry),
+      .valid_o(gate_valid),
+      .ready_i(gate_ready_i),
+      .data_o (gate_entry)
+  );
+
+  assign gate_valid_o     = gate_valid;
+  assign gate_id_o        = gate_entry.id;
+  assign gate_addr_o      = gate_entry.addr;
+  assign gate_len_o       = gate_entry.len;
+  assign gate_size_o      = gate_entry.size;
+  assign gate_burst_o     = gate_entry.burst;
+  assign gate_age_o       = gate_entry.age;
+  assign gate_contained_o = gate_entry.contained;
+
+  assign empty_o          = !in_valid && ram_empty && !read_pending_q && pf_empty && !gate_valid;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic unused_pf_full;
+  logic unused_rdata_pad;
+
+  assign unused_pf_full   = pf_full;
+  assign unused_rdata_pad = ^arq_rdata_i;
+
+`ifndef SYNTHESIS
+  seq_t last_seq_q;
+  logic last_seq_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_seq_valid_q <= 1'b0;
+      last_seq_q       <= '0;
+    end else if (push) begin
+      last_seq_valid_q <= 1'b1;
+      last_seq_q       <= in_entry.seq;
+    end
+  end
+
+  `AGL_ASSERT(a_queue_no_overflow, ram_write |-> !ram_full)
+  `AGL_ASSERT(a_prefetch_no_overflow, pf_push |-> !pf_full)
+  `AGL_ASSERT(a_stamp_monotonic, push && last_seq_valid_q |-> seq_ge(in_entry.seq, last_seq_q))
+  `AGL_ASSERT(a_gate_ordered, gate_valid && gate_ready_i && !gate_entry.contained |-> seq_ge(
+                              commit_seq_i, gate_entry.seq))
+  `AGL_ASSERT(a_no_read_of_write, !(arq_we_o && arq_re_o && (arq_waddr_o == arq_raddr_o)))
+  `AGL_ASSERT_KNOWN(a_head_known, !pf_empty, head)
+  `AGL_COVER(c_gate_blocked, !pf_empty && !head_ordered && !head_contained)
+  `AGL_COVER(c_queue_full, ram_full)
+  `AGL_COVER(c_contained, pf_pop && head_contained)
+`endif
+
+endmodule
