@@ -1,2 +1,3 @@
 ${AGL_ROOT}/rtl/front/agl_burst_split.sv
+${AGL_ROOT}/rtl/front/agl_b_slots.sv
 ${AGL_ROOT}/rtl/front/agl_axi_front.sv

@@ -1,0 +1,364 @@
+// ============================================================================
+// agl_b_slots.sv : write completion counters and B response order
+// ============================================================================
+
+`include "agl_assert.svh"
+
+module agl_b_slots
+  import agl_pkg::*;
+#(
+    parameter int unsigned B_SLOTS = 256
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic accept_i,
+    output logic accept_ok_o,
+
+    input  logic    alloc_i,
+    input  axi_id_t alloc_id_i,
+    output logic    alloc_avail_o,
+    output bslot_t  alloc_slot_o,
+
+    input logic   line_valid_i,
+    input bslot_t line_slot_i,
+    input logic   line_last_i,
+    input logic   line_error_i,
+
+    input logic   bdone_ord_valid_i,
+    input bdone_t bdone_ord_i,
+    input logic   bdone_rec_valid_i,
+    input bdone_t bdone_rec_i,
+
+    output axi_id_t       s_axi_bid_o,
+    output logic    [1:0] s_axi_bresp_o,
+    output logic          s_axi_bvalid_o,
+    input  logic          s_axi_bready_i,
+
+    output logic idle_o
+);
+
+  // ==========================================================================
+  // Local widths
+  // ==========================================================================
+
+  localparam int unsigned SLOT_WIDTH = $clog2(B_SLOTS);
+  localparam int unsigned SLOT_CREDIT_WIDTH = SLOT_WIDTH + 1;
+  localparam int unsigned COUNT_WIDTH = REC_WIDTH + 1;
+  localparam int unsigned IDS = 2 ** ID_WIDTH;
+  localparam int unsigned BRESP_WIDTH = 2;
+
+  typedef logic [SLOT_WIDTH-1:0] slot_t;
+  typedef logic [SLOT_CREDIT_WIDTH-1:0] slot_credit_t;
+  typedef logic [COUNT_WIDTH-1:0] count_t;
+  typedef logic [B_SLOTS-1:0] slot_vec_t;
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+  // A slot is open from its AW until its B enters the output buffer. The head
+  // flag marks the oldest open slot of an ID, and cand marks a slot whose
+  // lines are all made and done.
+
+  slot_vec_t    open_q;
+  slot_vec_t    open_d;
+  slot_vec_t    head_q;
+  slot_vec_t    head_d;
+  slot_vec_t    last_q;
+  slot_vec_t    last_d;
+  slot_vec_t    error_q;
+  slot_vec_t    error_d;
+  slot_vec_t    cand_q;
+  slot_vec_t    cand_d;
+  slot_vec_t    next_valid_q;
+  slot_vec_t    next_valid_d;
+  count_t       count_q      [B_SLOTS];
+  count_t       count_d      [B_SLOTS];
+  axi_id_t      id_q         [B_SLOTS];
+  slot_t        next_q       [B_SLOTS];
+  slot_t        tail_q       [    IDS];
+
+  slot_credit_t credits_q;
+  slot_credit_t credits_d;
+  logic         accept_ok_q;
+
+  logic         link_valid_q;
+  slot_t        link_slot_q;
+  axi_id_t      link_id_q;
+
+  // ==========================================================================
+  // Slot pool
+  // ==========================================================================
+
+  slot_t        free_idx;
+  logic         pool_empty;
+  logic         pool_full;
+  logic         send_fire;
+  slot_t        send_idx;
+
+  agl_free_list #(
+      .ENTRIES  (B_SLOTS),
+      .IDX_WIDTH(SLOT_WIDTH)
+  ) u_free (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .avail_o   (alloc_avail_o),
+      .idx_o     (free_idx),
+      .pop_i     (alloc_i),
+      .push_i    (send_fire),
+      .push_idx_i(send_idx),
+      .empty_o   (pool_empty),
+      .full_o    (pool_full)
+  );
+
+  assign alloc_slot_o = bslot_t'(free_idx);
+
+  // AWs accepted at the port but not yet holding a slot are counted against
+  // the pool, because the AW skid buffer sits between the port and the pool.
+  assign credits_d = credits_q - slot_credit_t'(accept_i) + slot_credit_t'(send_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q   <= slot_credit_t'(B_SLOTS);
+      accept_ok_q <= 1'b0;
+    end else begin
+      credits_q   <= credits_d;
+      accept_ok_q <= credits_d != '0;
+    end
+  end
+
+  assign accept_ok_o = accept_ok_q;
+
+  // ==========================================================================
+  // B pick
+  // ==========================================================================
+  // The request vector is an AND of flops. A send promotes the next slot of
+  // the same ID in the same cycle, so one ID can send on every cycle.
+
+  slot_vec_t send_req;
+  slot_vec_t send_gnt;
+  slot_vec_t send_oh;
+  logic      send_valid;
+  logic      b_ready;
+  axi_id_t   send_id;
+  logic      send_error;
+  slot_t     send_next;
+  logic      send_next_valid;
+
+  assign send_req = head_q & cand_q;
+
+  agl_rr_arb #(
+      .N(B_SLOTS)
+  ) u_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (send_req),
+      .advance_i  (b_ready),
+      .gnt_o      (send_gnt),
+      .gnt_idx_o  (send_idx),
+      .gnt_valid_o(send_valid)
+  );
+
+  assign send_fire = send_valid && b_ready;
+  assign send_oh   = send_fire ? send_gnt : '0;
+
+  always_comb begin
+    send_id         = '0;
+    send_error      = 1'b0;
+    send_next       = '0;
+    send_next_valid = 1'b0;
+    for (int unsigned s = 0; s < B_SLOTS; s++) begin
+      if (send_gnt[s]) begin
+        send_id         = send_id | id_q[s];
+        send_error      = send_error | error_q[s];
+        send_next       = send_next | next_q[s];
+        send_next_valid = send_next_valid | next_valid_q[s];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // B output buffer
+  // ==========================================================================
+
+  logic [ID_WIDTH+BRESP_WIDTH-1:0] b_in;
+  logic [ID_WIDTH+BRESP_WIDTH-1:0] b_out;
+
+  assign b_in = {send_id, send_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY};
+
+  agl_skid #(
+      .WIDTH(ID_WIDTH + BRESP_WIDTH)
+  ) u_b_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(send_valid),
+      .ready_o(b_ready),
+      .data_i (b_in),
+      .valid_o(s_axi_bvalid_o),
+      .ready_i(s_axi_bready_i),
+      .data_o (b_out)
+  );
+
+  assign s_axi_bid_o   = b_out[ID_WIDTH+BRESP_WIDTH-1:BRESP_WIDTH];
+  assign s_axi_bresp_o = b_out[BRESP_WIDTH-1:0];
+
+  // ==========================================================================
+  // Same-ID link
+  // ==========================================================================
+  // The link is made one cycle after the slot is taken. A new slot cannot
+  // complete that early, because its first line is still being assembled.
+  // The tail table is never cleared, so a stale tail is recognised by its
+  // slot being closed, reused by another ID, or the new slot itself.
+
+  slot_t tail;
+  logic  tail_live;
+
+  assign tail = tail_q[link_id_q];
+  assign tail_live = open_q[tail] && (id_q[tail] == link_id_q) && (tail != link_slot_q) && !send_oh[tail];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+      link_slot_q  <= '0;
+      link_id_q    <= '0;
+    end else begin
+      link_valid_q <= alloc_i;
+      if (alloc_i) begin
+        link_slot_q <= free_idx;
+        link_id_q   <= alloc_id_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < IDS; i++) begin
+        tail_q[i] <= '0;
+      end
+    end else if (link_valid_q) begin
+      tail_q[link_id_q] <= link_slot_q;
+    end
+  end
+
+  // ==========================================================================
+  // Slot update
+  // ==========================================================================
+
+  slot_t     line_slot;
+  slot_t     ord_slot;
+  slot_t     rec_slot;
+  slot_vec_t line_hit;
+  slot_vec_t ord_hit;
+  slot_vec_t rec_hit;
+  slot_vec_t underflow;
+
+  assign line_slot = slot_t'(line_slot_i);
+  assign ord_slot  = slot_t'(bdone_ord_i.bslot);
+  assign rec_slot  = slot_t'(bdone_rec_i.bslot);
+
+  always_comb begin
+    open_d       = open_q;
+    head_d       = head_q;
+    last_d       = last_q;
+    error_d      = error_q;
+    next_valid_d = next_valid_q;
+
+    for (int unsigned s = 0; s < B_SLOTS; s++) begin
+      line_hit[s] = line_valid_i && (line_slot == slot_t'(s));
+      ord_hit[s] = bdone_ord_valid_i && (ord_slot == slot_t'(s));
+      rec_hit[s] = bdone_rec_valid_i && (rec_slot == slot_t'(s));
+      count_d[s] = count_q[s] + count_t'(line_hit[s]) - count_t'(ord_hit[s]) - count_t'(rec_hit[s]);
+      underflow[s] = ({1'b0, count_q[s]} + (COUNT_WIDTH + 1)'(line_hit[s])) <
+                     ((COUNT_WIDTH + 1)'(ord_hit[s]) + (COUNT_WIDTH + 1)'(rec_hit[s]));
+      last_d[s] = last_q[s] || (line_hit[s] && line_last_i);
+      error_d[s]   = error_q[s] || (line_hit[s] && line_error_i) || (ord_hit[s] && bdone_ord_i.error) ||
+                     (rec_hit[s] && bdone_rec_i.error);
+    end
+
+    // Close the sent slot and hand the head to its successor
+    open_d = open_d & ~send_oh;
+    head_d = head_d & ~send_oh;
+    if (send_fire && send_next_valid) begin
+      head_d[send_next] = 1'b1;
+    end
+
+    // Link the slot taken last cycle behind its ID's tail
+    if (link_valid_q) begin
+      if (tail_live) begin
+        next_valid_d[tail] = 1'b1;
+      end else begin
+        head_d[link_slot_q] = 1'b1;
+      end
+    end
+
+    // Open a new slot
+    if (alloc_i) begin
+      open_d[free_idx]       = 1'b1;
+      head_d[free_idx]       = 1'b0;
+      last_d[free_idx]       = 1'b0;
+      error_d[free_idx]      = 1'b0;
+      next_valid_d[free_idx] = 1'b0;
+      count_d[free_idx]      = '0;
+    end
+
+    for (int unsigned s = 0; s < B_SLOTS; s++) begin
+      cand_d[s] = open_d[s] && last_d[s] && (count_d[s] == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= '0;
+      head_q       <= '0;
+      last_q       <= '0;
+      error_q      <= '0;
+      cand_q       <= '0;
+      next_valid_q <= '0;
+      for (int unsigned s = 0; s < B_SLOTS; s++) begin
+        count_q[s] <= '0;
+      end
+    end else begin
+      open_q       <= open_d;
+      head_q       <= head_d;
+      last_q       <= last_d;
+      error_q      <= error_d;
+      cand_q       <= cand_d;
+      next_valid_q <= next_valid_d;
+      for (int unsigned s = 0; s < B_SLOTS; s++) begin
+        count_q[s] <= count_d[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      id_q[free_idx] <= alloc_id_i;
+    end
+    if (link_valid_q && tail_live) begin
+      next_q[tail] <= link_slot_q;
+    end
+  end
+
+  assign idle_o = (credits_q == slot_credit_t'(B_SLOTS)) && !s_axi_bvalid_o;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `AGL_ASSERT(a_accept_ok, accept_i |-> accept_ok_q)
+  `AGL_ASSERT(a_alloc_avail, alloc_i |-> alloc_avail_o)
+  `AGL_ASSERT(a_pool_avail, alloc_avail_o |-> !pool_empty)
+  `AGL_ASSERT(a_idle_pool, idle_o |-> pool_full)
+  `AGL_ASSERT(a_credits_range, credits_q <= slot_credit_t'(B_SLOTS))
+  `AGL_ASSERT(a_line_open, line_valid_i |-> open_q[line_slot])
+  `AGL_ASSERT(a_bdone_ord_open, bdone_ord_valid_i |-> open_q[ord_slot])
+  `AGL_ASSERT(a_bdone_rec_open, bdone_rec_valid_i |-> open_q[rec_slot])
+  `AGL_ASSERT(a_count_underflow, underflow == '0)
+  `AGL_ASSERT(a_send_ready, send_fire |-> $onehot(send_oh & head_q & cand_q & open_q))
+  `AGL_ASSERT(a_alloc_closed, alloc_i |-> !open_q[free_idx])
+  `AGL_ASSERT(a_promote_open,
+              (send_fire && send_next_valid) |-> open_q[send_next] && !head_q[send_next])
+  `AGL_ASSERT_HANDSHAKE(a_b_port, s_axi_bvalid_o, s_axi_bready_i, {s_axi_bid_o, s_axi_bresp_o})
+  `AGL_ASSERT_KNOWN(a_b_known, s_axi_bvalid_o, {s_axi_bid_o, s_axi_bresp_o})
+
+endmodule
