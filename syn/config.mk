@@ -1,0 +1,55 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration for agl_iocb
+# ============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = agl_iocb
+export DESIGN_NICKNAME     = agl_iocb
+
+export AGL_ROOT           ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# ============================================================================
+# Sources
+# ============================================================================
+# The file lists are expanded here, so synthesis reads exactly what lint and
+# simulation read.
+
+agl_expand = $(foreach line,$(shell sed -e 's/^-f /-f:/' -e 's|$${AGL_ROOT}|$(AGL_ROOT)|g' $(1)),$(if $(filter -f:%,$(line)),$(call agl_expand,$(patsubst -f:%,%,$(line))),$(line)))
+AGL_SOURCES               := $(call agl_expand,$(AGL_ROOT)/rtl/agl_iocb.f)
+
+export VERILOG_FILES       = $(filter %.sv %.v,$(AGL_SOURCES))
+export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,%,$(filter +incdir+%,$(AGL_SOURCES)))
+export SDC_FILE            = $(AGL_ROOT)/syn/constraints.sdc
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      =
+
+# ============================================================================
+# Register-file macros
+# ============================================================================
+
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan
+# ============================================================================
+
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.55

@@ -1,0 +1,84 @@
+# ============================================================================
+# report.tcl : pre-placement area and slow-corner timing per unit
+# ============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set units {u_rst_sync u_front u_order u_snoop u_read u_fabric g_merge.u_merge u_buffer u_csr}
+
+# ============================================================================
+# Endpoints
+# ============================================================================
+# Only data pins are timed, because the reset net is not buffered before
+# placement and its recovery checks say nothing yet.
+
+set macro_pins {}
+foreach inst [get_cells -quiet -filter "ref_name =~ fakeregfile*" *] {
+  foreach pin [get_pins -of_objects $inst -filter "direction == input"] {
+    if {![string match "*clk" [get_property $pin lib_pin_name]]} {
+      lappend macro_pins $pin
+    }
+  }
+}
+set data_pins [concat [all_registers -data_pins] $macro_pins]
+
+proc unit_pins {pins prefix} {
+  set selected {}
+  foreach pin $pins {
+    if {[string match "${prefix}.*" [get_full_name $pin]]} {
+      lappend selected $pin
+    }
+  }
+  return $selected
+}
+
+# ============================================================================
+# Area
+# ============================================================================
+
+puts "== cells"
+puts "instances [llength [get_cells *]]"
+puts "macros    [llength [get_cells -quiet -filter "ref_name =~ fakeregfile*" *]]"
+report_design_area
+report_cell_usage
+
+# ============================================================================
+# Timing
+# ============================================================================
+
+puts "== worst setup endpoints, corner WC, data pins"
+report_checks -path_delay max -corner WC -to $data_pins -group_path_count 20 \
+  -format end -digits 1
+
+puts "== worst setup path, corner WC, data pins"
+report_checks -path_delay max -corner WC -to $data_pins -fields {fanout cap slew} -digits 1
+
+puts "== worst output path, corner WC"
+report_checks -path_delay max -corner WC -to [all_outputs] -digits 1
+
+puts "== worst setup slack per unit, corner WC"
+foreach unit $units {
+  set pins [unit_pins $data_pins $unit]
+  if {[llength $pins] == 0} {
+    puts [format "%-18s no endpoints" $unit]
+    continue
+  }
+  set path [lindex [find_timing_paths -path_delay max -corner WC -to $pins] 0]
+  puts [format "%-18s endpoints %6d  slack %8.1f ps  %s" $unit [llength $pins] \
+    [get_property $path slack] [get_full_name [get_property $path endpoint]]]
+}
+
+foreach unit $units {
+  set pins [unit_pins $data_pins $unit]
+  if {[llength $pins] == 0} {
+    continue
+  }
+  puts "== worst path ending in $unit"
+  report_checks -path_delay max -corner WC -to $pins -digits 1
+}
+
+puts "== totals, corner WC, data pins"
+set worst [lindex [find_timing_paths -path_delay max -corner WC -to $data_pins] 0]
+puts "worst slack [get_property $worst slack] ps"
+report_tns -digits 1
