@@ -1,0 +1,302 @@
+// ============================================================================
+// agl_iocb_tb.sv : cocotb wrapper around the bridge top
+// ============================================================================
+
+module agl_iocb_tb
+  import agl_pkg::*;
+  import agl_fabric_pkg::*;
+  import agl_csr_pkg::*;
+#(
+  parameter int unsigned WR_TRACKERS  = 128,
+  parameter int unsigned RD_TRACKERS  = 128,
+  parameter int unsigned LINE_RECORDS = 256,
+  parameter int unsigned B_SLOTS      = 256,
+  parameter int unsigned AR_QUEUE     = 128,
+  parameter bit          MERGE_EN     = 1'b1,
+  parameter bit          RELAXED_EN   = 1'b1
+) (
+  input  logic                      clk,
+  input  logic                      rst_n,
+
+  // AXI write address
+  input  logic [ID_WIDTH-1:0]       s_axi_awid,
+  input  logic [ADDR_WIDTH-1:0]     s_axi_awaddr,
+  input  logic [7:0]                s_axi_awlen,
+  input  logic [2:0]                s_axi_awsize,
+  input  logic [1:0]                s_axi_awburst,
+  input  logic                      s_axi_awlock,
+  input  logic [3:0]                s_axi_awcache,
+  input  logic [2:0]                s_axi_awprot,
+  input  logic [3:0]                s_axi_awqos,
+  input  logic [3:0]                s_axi_awregion,
+  input  logic                      s_axi_awuser,
+  input  logic                      s_axi_awvalid,
+  output logic                      s_axi_awready,
+
+  // AXI write data
+  input  logic [DATA_WIDTH-1:0]     s_axi_wdata,
+  input  logic [STRB_WIDTH-1:0]     s_axi_wstrb,
+  input  logic                      s_axi_wlast,
+  input  logic                      s_axi_wvalid,
+  output logic                      s_axi_wready,
+
+  // AXI write response
+  output logic [ID_WIDTH-1:0]       s_axi_bid,
+  output logic [1:0]                s_axi_bresp,
+  output logic                      s_axi_bvalid,
+  input  logic                      s_axi_bready,
+
+  // AXI read address
+  input  logic [ID_WIDTH-1:0]       s_axi_arid,
+  input  logic [ADDR_WIDTH-1:0]     s_axi_araddr,
+  input  logic [7:0]                s_axi_arlen,
+  input  logic [2:0]                s_axi_arsize,
+  input  logic [1:0]                s_axi_arburst,
+  input  logic                      s_axi_arlock,
+  input  logic [3:0]                s_axi_arcache,
+  input  logic [2:0]                s_axi_arprot,
+  input  logic [3:0]                s_axi_arqos,
+  input  logic [3:0]                s_axi_arregion,
+  input  logic                      s_axi_arvalid,
+  output logic                      s_axi_arready,
+
+  // AXI read data
+  output logic [ID_WIDTH-1:0]       s_axi_rid,
+  output logic [DATA_WIDTH-1:0]     s_axi_rdata,
+  output logic [1:0]                s_axi_rresp,
+  output logic                      s_axi_rlast,
+  output logic                      s_axi_rvalid,
+  input  logic                      s_axi_rready,
+
+  // APB4
+  input  logic                      apb_psel,
+  input  logic                      apb_penable,
+  input  logic                      apb_pwrite,
+  input  logic [APB_ADDR_WIDTH-1:0] apb_paddr,
+  input  logic [APB_DATA_WIDTH-1:0] apb_pwdata,
+  input  logic [3:0]                apb_pstrb,
+  input  logic [2:0]                apb_pprot,
+  output logic                      apb_pready,
+  output logic [APB_DATA_WIDTH-1:0] apb_prdata,
+  output logic                      apb_pslverr,
+
+  // Sideband
+  input  logic                      quiesce_req,
+  output logic                      quiesce_ack,
+  output logic                      irq,
+  input  logic [NODE_WIDTH-1:0]     node_id,
+
+  // Link state
+  output logic                      bridge_link_active,
+  input  logic                      home_link_active,
+
+  // REQ.W
+  output logic                      reqw_valid,
+  output logic [2:0]                reqw_op,
+  output logic                      reqw_credited,
+  output logic [NODE_WIDTH-1:0]     reqw_src,
+  output logic [TAG_WIDTH-1:0]      reqw_tag,
+  output logic [LINE_ADDR_WIDTH-1:0] reqw_addr,
+  input  logic                      reqw_crd,
+
+  // REQ.R
+  output logic                      reqr_valid,
+  output logic [2:0]                reqr_op,
+  output logic                      reqr_credited,
+  output logic [NODE_WIDTH-1:0]     reqr_src,
+  output logic [TAG_WIDTH-1:0]      reqr_tag,
+  output logic [LINE_ADDR_WIDTH-1:0] reqr_addr,
+  input  logic                      reqr_crd,
+
+  // SNP
+  input  logic                      snp_valid,
+  input  logic [SNP_TAG_WIDTH-1:0]  snp_stag,
+  input  logic [LINE_ADDR_WIDTH-1:0] snp_addr,
+  output logic                      snp_crd,
+
+  // RSP.S
+  output logic                      rsps_valid,
+  output logic                      rsps_status,
+  output logic [NODE_WIDTH-1:0]     rsps_src,
+  output logic [SNP_TAG_WIDTH-1:0]  rsps_stag,
+  input  logic                      rsps_crd,
+
+  // RSP.A
+  input  logic                      rspa_valid,
+  input  logic [1:0]                rspa_op,
+  input  logic [TAG_WIDTH-1:0]      rspa_tag,
+  output logic                      rspa_crd,
+
+  // RSP.C
+  input  logic                      rspc_valid,
+  input  logic                      rspc_status,
+  input  logic [TAG_WIDTH-1:0]      rspc_tag,
+  output logic                      rspc_crd,
+
+  // DAT.O
+  output logic                      dato_valid,
+  output logic [NODE_WIDTH-1:0]     dato_src,
+  output logic [TAG_WIDTH-1:0]      dato_tag,
+  output logic [LINE_ADDR_WIDTH-1:0] dato_addr,
+  output logic                      dato_poison,
+  output logic [STRB_WIDTH-1:0]     dato_mask,
+  output logic [DATA_WIDTH-1:0]     dato_data,
+  input  logic                      dato_crd,
+
+  // DAT.I
+  input  logic                      dati_valid,
+  input  logic                      dati_op,
+  input  logic [TAG_WIDTH-1:0]      dati_tag,
+  input  logic                      dati_poison,
+  input  logic [DATA_WIDTH-1:0]     dati_data,
+  output logic                      dati_crd
+);
+
+  // ==========================================================================
+  // Lane payloads
+  // ==========================================================================
+
+  req_msg_t     reqw_msg;
+  req_msg_t     reqr_msg;
+  snp_msg_t     snp_msg;
+  snp_rsp_msg_t rsps_msg;
+  rspa_msg_t    rspa_msg;
+  rspc_msg_t    rspc_msg;
+  dato_msg_t    dato_msg;
+  dati_msg_t    dati_msg;
+
+  assign reqw_op       = reqw_msg.op;
+  assign reqw_credited = reqw_msg.credited;
+  assign reqw_src      = reqw_msg.src;
+  assign reqw_tag      = reqw_msg.tag;
+  assign reqw_addr     = reqw_msg.addr;
+
+  assign reqr_op       = reqr_msg.op;
+  assign reqr_credited = reqr_msg.credited;
+  assign reqr_src      = reqr_msg.src;
+  assign reqr_tag      = reqr_msg.tag;
+  assign reqr_addr     = reqr_msg.addr;
+
+  assign snp_msg.stag  = snp_stag;
+  assign snp_msg.addr  = snp_addr;
+
+  assign rsps_status   = rsps_msg.status;
+  assign rsps_src      = rsps_msg.src;
+  assign rsps_stag     = rsps_msg.stag;
+
+  assign rspa_msg.op   = rspa_op_e'(rspa_op);
+  assign rspa_msg.tag  = rspa_tag;
+
+  assign rspc_msg.status = comp_status_e'(rspc_status);
+  assign rspc_msg.tag    = rspc_tag;
+
+  assign dato_src      = dato_msg.src;
+  assign dato_tag      = dato_msg.tag;
+  assign dato_addr     = dato_msg.addr;
+  assign dato_poison   = dato_msg.poison;
+  assign dato_mask     = dato_msg.mask;
+  assign dato_data     = dato_msg.data;
+
+  assign dati_msg.op     = dati_op_e'(dati_op);
+  assign dati_msg.tag    = dati_tag;
+  assign dati_msg.poison = dati_poison;
+  assign dati_msg.data   = dati_data;
+
+  // ==========================================================================
+  // Bridge
+  // ==========================================================================
+
+  agl_iocb #(
+    .WR_TRACKERS  (WR_TRACKERS),
+    .RD_TRACKERS  (RD_TRACKERS),
+    .LINE_RECORDS (LINE_RECORDS),
+    .B_SLOTS      (B_SLOTS),
+    .AR_QUEUE     (AR_QUEUE),
+    .MERGE_EN     (MERGE_EN),
+    .RELAXED_EN   (RELAXED_EN)
+  ) u_iocb (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .s_axi_awid_i      (s_axi_awid),
+    .s_axi_awaddr_i    (s_axi_awaddr),
+    .s_axi_awlen_i     (s_axi_awlen),
+    .s_axi_awsize_i    (s_axi_awsize),
+    .s_axi_awburst_i   (s_axi_awburst),
+    .s_axi_awlock_i    (s_axi_awlock),
+    .s_axi_awcache_i   (s_axi_awcache),
+    .s_axi_awprot_i    (s_axi_awprot),
+    .s_axi_awqos_i     (s_axi_awqos),
+    .s_axi_awregion_i  (s_axi_awregion),
+    .s_axi_awuser_i    (s_axi_awuser),
+    .s_axi_awvalid_i   (s_axi_awvalid),
+    .s_axi_awready_o   (s_axi_awready),
+    .s_axi_wdata_i     (s_axi_wdata),
+    .s_axi_wstrb_i     (s_axi_wstrb),
+    .s_axi_wlast_i     (s_axi_wlast),
+    .s_axi_wvalid_i    (s_axi_wvalid),
+    .s_axi_wready_o    (s_axi_wready),
+    .s_axi_bid_o       (s_axi_bid),
+    .s_axi_bresp_o     (s_axi_bresp),
+    .s_axi_bvalid_o    (s_axi_bvalid),
+    .s_axi_bready_i    (s_axi_bready),
+    .s_axi_arid_i      (s_axi_arid),
+    .s_axi_araddr_i    (s_axi_araddr),
+    .s_axi_arlen_i     (s_axi_arlen),
+    .s_axi_arsize_i    (s_axi_arsize),
+    .s_axi_arburst_i   (s_axi_arburst),
+    .s_axi_arlock_i    (s_axi_arlock),
+    .s_axi_arcache_i   (s_axi_arcache),
+    .s_axi_arprot_i    (s_axi_arprot),
+    .s_axi_arqos_i     (s_axi_arqos),
+    .s_axi_arregion_i  (s_axi_arregion),
+    .s_axi_arvalid_i   (s_axi_arvalid),
+    .s_axi_arready_o   (s_axi_arready),
+    .s_axi_rid_o       (s_axi_rid),
+    .s_axi_rdata_o     (s_axi_rdata),
+    .s_axi_rresp_o     (s_axi_rresp),
+    .s_axi_rlast_o     (s_axi_rlast),
+    .s_axi_rvalid_o    (s_axi_rvalid),
+    .s_axi_rready_i    (s_axi_rready),
+    .apb_psel_i        (apb_psel),
+    .apb_penable_i     (apb_penable),
+    .apb_pwrite_i      (apb_pwrite),
+    .apb_paddr_i       (apb_paddr),
+    .apb_pwdata_i      (apb_pwdata),
+    .apb_pstrb_i       (apb_pstrb),
+    .apb_pprot_i       (apb_pprot),
+    .apb_pready_o      (apb_pready),
+    .apb_prdata_o      (apb_prdata),
+    .apb_pslverr_o     (apb_pslverr),
+    .quiesce_req_i     (quiesce_req),
+    .quiesce_ack_o     (quiesce_ack),
+    .irq_o             (irq),
+    .node_id_i         (node_id),
+    .fab_link_active_o (bridge_link_active),
+    .fab_link_active_i (home_link_active),
+    .fab_reqw_valid_o  (reqw_valid),
+    .fab_reqw_o        (reqw_msg),
+    .fab_reqw_crd_i    (reqw_crd),
+    .fab_reqr_valid_o  (reqr_valid),
+    .fab_reqr_o        (reqr_msg),
+    .fab_reqr_crd_i    (reqr_crd),
+    .fab_snp_valid_i   (snp_valid),
+    .fab_snp_i         (snp_msg),
+    .fab_snp_crd_o     (snp_crd),
+    .fab_rsps_valid_o  (rsps_valid),
+    .fab_rsps_o        (rsps_msg),
+    .fab_rsps_crd_i    (rsps_crd),
+    .fab_rspa_valid_i  (rspa_valid),
+    .fab_rspa_i        (rspa_msg),
+    .fab_rspa_crd_o    (rspa_crd),
+    .fab_rspc_valid_i  (rspc_valid),
+    .fab_rspc_i        (rspc_msg),
+    .fab_rspc_crd_o    (rspc_crd),
+    .fab_dato_valid_o  (dato_valid),
+    .fab_dato_o        (dato_msg),
+    .fab_dato_crd_i    (dato_crd),
+    .fab_dati_valid_i  (dati_valid),
+    .fab_dati_i        (dati_msg),
+    .fab_dati_crd_o    (dati_crd)
+  );
+
+endmodule

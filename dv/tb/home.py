@@ -1,0 +1,652 @@
+# ============================================================================
+# home.py : fabric home node, memory and directory model
+# ============================================================================
+
+import heapq
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+from refmodel import FULL_MASK, LINE_BYTES, mask_bits
+
+# ============================================================================
+# Encodings
+# ============================================================================
+
+REQ_NONE = 0
+REQ_GRANT_FULL = 1
+REQ_GRANT_PART = 2
+REQ_CANCEL = 3
+REQ_CRD_RETURN = 4
+REQ_READ = 5
+
+RSPA_GRANT = 0
+RSPA_RETRY = 1
+RSPA_ERROR = 2
+RSPA_CRD_GRANT = 3
+
+SNP_RELEASED = 0
+SNP_CANCELLED = 1
+
+COMP_OK = 0
+COMP_ERROR = 1
+
+DATI_READ_DATA = 0
+DATI_GRANT_DATA = 1
+
+TAG_READ_BIT = 1 << 8
+SNP_TAGS = 256
+BRIDGE_RX_CREDITS = 8
+
+INBOUND = ("reqw", "reqr", "rsps", "dato")
+# SNP drives last, so a snoop can leave in the cycle of its grant
+OUTBOUND = ("rspa", "rspc", "dati", "snp")
+
+
+@dataclass
+class HomeConfig:
+    grant_latency: tuple = (20, 60)
+    read_latency: tuple = (20, 60)
+    comp_latency: tuple = (10, 40)
+    retry_latency: tuple = (2, 6)
+    credit_grant_delay: tuple = (10, 80)
+    rx_depth: int = 8
+    link_delay: int = 2
+    snoop_rate: float = 0.0
+    same_cycle_snoop_rate: float = 0.0
+    retry_rate: float = 0.0
+    error_rate: float = 0.0
+    comp_error_rate: float = 0.0
+    phantom_rate: float = 0.0
+    phantom_lines: list = field(default_factory=list)
+    snoop_bound: int = 24
+    enforce_snoop_bound: bool = False
+    starve: set = field(default_factory=set)
+    slow_lines: dict = field(default_factory=dict)
+
+
+class HomeError(AssertionError):
+    pass
+
+
+# ============================================================================
+# Memory with version history
+# ============================================================================
+
+class History:
+    def __init__(self, seed):
+        self.seed = seed
+        self._memory = {}
+        self._initial = {}
+        self._versions = {}
+        self._events = {}
+
+    def _touch(self, addr):
+        if addr not in self._memory:
+            image = int.from_bytes(random.Random(self.seed * 1000003 + addr).randbytes(LINE_BYTES), "little")
+            self._memory[addr] = image
+            self._initial[addr] = image
+            self._versions[addr] = [image]
+            self._events[addr] = []
+
+    def memory(self, addr):
+        self._touch(addr)
+        return self._memory[addr]
+
+    def initial(self, addr):
+        self._touch(addr)
+        return self._initial[addr]
+
+    def versions(self, addr):
+        self._touch(addr)
+        return self._versions[addr]
+
+    def events(self, addr):
+        self._touch(addr)
+        return self._events[addr]
+
+    def addresses(self):
+        return list(self._memory)
+
+    def write(self, addr, image, kind, payload):
+        """Make a new image visible, return its version position."""
+        self._touch(addr)
+        self._memory[addr] = image
+        self._versions[addr].append(image)
+        self._events[addr].append((kind, payload))
+        return len(self._versions[addr]) - 1
+
+
+# ============================================================================
+# Directory entries
+# ============================================================================
+
+class Grant:
+    __slots__ = ("tag", "kind", "state", "sent_cycle", "snooped", "released_wait", "request_cycle")
+
+    def __init__(self, tag, kind, cycle):
+        self.tag = tag
+        self.kind = kind
+        self.state = "requested"
+        self.sent_cycle = None
+        self.snooped = False
+        self.released_wait = False
+        self.request_cycle = cycle
+
+
+class LineState:
+    __slots__ = ("grant", "snoop", "reads", "phantom")
+
+    def __init__(self):
+        self.grant = None
+        self.snoop = None
+        self.reads = deque()
+        self.phantom = None
+
+
+class Snoop:
+    __slots__ = ("stag", "addr", "grant", "reason", "sent_cycle")
+
+    def __init__(self, stag, addr, grant, reason):
+        self.stag = stag
+        self.addr = addr
+        self.grant = grant
+        self.reason = reason
+        self.sent_cycle = None
+
+
+# ============================================================================
+# Home node
+# ============================================================================
+
+class HomeNode:
+    def __init__(self, dut, refmodel, config, seed, node_id, merge_en, log):
+        self.dut = dut
+        self.ref = refmodel
+        self.cfg = config
+        self.rng = random.Random(seed)
+        self.node_id = node_id
+        self.merge_en = merge_en
+        self.log = log
+        self.history = History(seed)
+        self.stats = {"grants": 0, "commits": 0, "reads": 0, "snoops": 0, "retries": 0,
+                      "cancels": 0, "snoop_max": 0, "first_commit": None, "last_commit": None}
+        self.commit_log = []
+        self.commit_watch = {}
+        self.reset()
+
+    def reset(self):
+        self.lines = {}
+        self.inbox = {lane: deque() for lane in INBOUND}
+        self.owed = {lane: 0 for lane in INBOUND}
+        self.given = {lane: 0 for lane in INBOUND}
+        self.credits = {lane: 0 for lane in OUTBOUND}
+        self.outbox = {lane: [] for lane in OUTBOUND}
+        self.grant_queue = []
+        self.snoops = {}
+        self.next_stag = 0
+        self.crd_tokens = 0
+        self.link_cycle = None
+        self.link_seen = False
+        self.order = 0
+        self.now = 0
+        self.active = False
+
+    def line(self, addr):
+        state = self.lines.get(addr)
+        if state is None:
+            state = self.lines[addr] = LineState()
+        return state
+
+    def fail(self, msg):
+        msg = f"home cycle {self.now}: {msg}"
+        self.log.error(msg)
+        raise HomeError(msg)
+
+    def latency(self, span):
+        lo, hi = span
+        return lo if lo >= hi else self.rng.randint(lo, hi)
+
+    def post(self, lane, delay, msg, on_send=None):
+        self.order += 1
+        heapq.heappush(self.outbox[lane], (self.now + delay, self.order, msg, on_send))
+
+    # ========================================================================
+    # Cycle
+    # ========================================================================
+
+    def step(self, cycle, in_reset):
+        self.now = cycle
+        if in_reset:
+            if self.active:
+                self.reset()
+            self._drive_idle()
+            return
+        if not self.active:
+            self.active = True
+            self.link_cycle = cycle + self.cfg.link_delay
+
+        dut = self.dut
+        self._sample_credits()
+        self._sample_lane("rsps", dut.rsps_valid)
+        self._sample_lane("dato", dut.dato_valid)
+        self._sample_lane("reqw", dut.reqw_valid)
+        self._sample_lane("reqr", dut.reqr_valid)
+
+        if not self.link_seen and int(dut.bridge_link_active.value):
+            self.link_seen = True
+            for lane in INBOUND:
+                self.owed[lane] += self.cfg.rx_depth
+
+        self._process_rsps()
+        self._process_dato()
+        self._process_reqw()
+        self._process_reqr()
+        self._issue_grants()
+        self._phantoms()
+        self._drive()
+
+    def _sample_credits(self):
+        dut = self.dut
+        for lane, handle in (("snp", dut.snp_crd), ("rspa", dut.rspa_crd),
+                             ("rspc", dut.rspc_crd), ("dati", dut.dati_crd)):
+            if int(handle.value):
+                if self.link_cycle is None or self.now < self.link_cycle + 2:
+                    self.fail(f"{lane} credit returned before the bridge could see link-active")
+                self.credits[lane] += 1
+                if self.credits[lane] > BRIDGE_RX_CREDITS:
+                    self.fail(f"{lane} credits exceed the bridge's {BRIDGE_RX_CREDITS}")
+
+    def _sample_lane(self, lane, valid):
+        if not int(valid.value):
+            return
+        if self.given[lane] <= 0:
+            self.fail(f"{lane} message sent without a credit")
+        self.given[lane] -= 1
+        self.inbox[lane].append(self._capture(lane))
+
+    def _capture(self, lane):
+        dut = self.dut
+        if lane == "reqw" or lane == "reqr":
+            prefix = lane
+            msg = {
+                "op": int(getattr(dut, prefix + "_op").value),
+                "credited": int(getattr(dut, prefix + "_credited").value),
+                "src": int(getattr(dut, prefix + "_src").value),
+                "tag": int(getattr(dut, prefix + "_tag").value),
+                "addr": int(getattr(dut, prefix + "_addr").value),
+            }
+        elif lane == "rsps":
+            msg = {
+                "status": int(dut.rsps_status.value),
+                "src": int(dut.rsps_src.value),
+                "stag": int(dut.rsps_stag.value),
+            }
+        else:
+            msg = {
+                "src": int(dut.dato_src.value),
+                "tag": int(dut.dato_tag.value),
+                "addr": int(dut.dato_addr.value),
+                "poison": int(dut.dato_poison.value),
+                "mask": int(dut.dato_mask.value),
+                "data": dut.dato_data.value.to_unsigned(),
+            }
+        msg["cycle"] = self.now
+        if msg["src"] != self.node_id:
+            self.fail(f"{lane} source {msg['src']:#x}, node strap is {self.node_id:#x}")
+        return msg
+
+    def _consumed(self, lane):
+        self.owed[lane] += 1
+
+    # ========================================================================
+    # RSP.S
+    # ========================================================================
+
+    def _process_rsps(self):
+        inbox = self.inbox["rsps"]
+        while inbox:
+            msg = inbox.popleft()
+            self._consumed("rsps")
+            snoop = self.snoops.pop(msg["stag"], None)
+            if snoop is None or snoop.sent_cycle is None:
+                self.fail(f"SNP_RSP with snoop tag {msg['stag']} that is not outstanding")
+            wait = self.now - snoop.sent_cycle
+            self.stats["snoop_max"] = max(self.stats["snoop_max"], wait)
+            if self.cfg.enforce_snoop_bound and wait > self.cfg.snoop_bound:
+                self.fail(f"snoop on line 0x{snoop.addr:x} answered after {wait} cycles")
+            state = self.line(snoop.addr)
+            state.snoop = None
+            grant = snoop.grant
+            if msg["status"] == SNP_CANCELLED:
+                if state.grant is not grant or grant.state != "granted":
+                    self.fail(f"CANCELLED for line 0x{snoop.addr:x} whose grant already ended")
+                self.stats["cancels"] += 1
+                self._end_grant(snoop.addr, state)
+            elif state.grant is grant and grant.state == "granted":
+                grant.released_wait = True
+            self._after_snoop(snoop, state)
+
+    def _after_snoop(self, snoop, state):
+        if snoop.reason == "phantom" and state.grant is None:
+            state.phantom = self.rng.getrandbits(8 * LINE_BYTES)
+
+    # ========================================================================
+    # DAT.O
+    # ========================================================================
+
+    def _process_dato(self):
+        inbox = self.inbox["dato"]
+        while inbox:
+            msg = inbox.popleft()
+            self._consumed("dato")
+            addr, tag, mask = msg["addr"], msg["tag"], msg["mask"]
+            state = self.line(addr)
+            grant = state.grant
+            if grant is None or grant.state != "granted" or grant.sent_cycle is None:
+                self.fail(f"COMMIT to line 0x{addr:x} tag {tag:#x} without a live grant")
+            if grant.tag != tag:
+                self.fail(f"COMMIT to line 0x{addr:x} tag {tag:#x}, grant is held by tag {grant.tag:#x}")
+            if mask == 0:
+                self.fail(f"COMMIT to line 0x{addr:x} with an all-zero mask")
+            if (grant.kind == REQ_GRANT_FULL or self.merge_en) and mask != FULL_MASK:
+                self.fail(f"COMMIT to line 0x{addr:x} mask 0x{mask:016x} on a full-line grant")
+
+            pre_image = self.history.memory(addr)
+            bits = mask_bits(mask)
+            image = (pre_image & ~bits) | (msg["data"] & bits)
+            line = self.ref.on_commit(addr, mask, msg["data"], pre_image,
+                                      len(self.history.versions(addr)), self.now)
+            self.history.write(addr, image, "commit", line)
+            self.commit_log.append((self.now, addr, tag))
+            watcher = self.commit_watch.pop(addr, None)
+            if watcher is not None:
+                watcher.set()
+            self.stats["commits"] += 1
+            if self.stats["first_commit"] is None:
+                self.stats["first_commit"] = self.now
+            self.stats["last_commit"] = self.now
+
+            grant.state = "committed"
+            self._serve_reads(addr, state)
+            status = COMP_ERROR if self.rng.random() < self.cfg.comp_error_rate else COMP_OK
+
+            def completed(addr=addr, grant=grant, line=line):
+                state = self.line(addr)
+                if state.grant is grant:
+                    state.grant = None
+                self.ref.on_comp(line, self.now)
+                self._serve_reads(addr, state)
+
+            self.post("rspc", self.latency(self.cfg.comp_latency), ("comp", status, tag), completed)
+
+    # ========================================================================
+    # REQ.W
+    # ========================================================================
+
+    def _process_reqw(self):
+        inbox = self.inbox["reqw"]
+        held = set()
+        kept = deque()
+        while inbox:
+            msg = inbox.popleft()
+            op, addr, tag = msg["op"], msg["addr"], msg["tag"]
+            state = self.line(addr)
+            if op in (REQ_GRANT_FULL, REQ_GRANT_PART) and (
+                    addr in held or state.snoop is not None or state.reads):
+                # Rule 4: a request waits for this bridge's answer to an open snoop
+                held.add(addr)
+                kept.append(msg)
+                continue
+            self._consumed("reqw")
+            if op in (REQ_GRANT_FULL, REQ_GRANT_PART):
+                self._grant_request(msg, state)
+            elif op == REQ_CANCEL:
+                grant = state.grant
+                if grant is None or grant.state != "granted" or grant.tag != tag:
+                    self.fail(f"CANCEL for line 0x{addr:x} tag {tag:#x} without a live grant")
+                self.stats["cancels"] += 1
+                self._end_grant(addr, state)
+            elif op == REQ_CRD_RETURN:
+                self._spend_token("CRD_RETURN")
+            else:
+                self.fail(f"REQ.W opcode {op}")
+        inbox.extend(kept)
+
+    def _grant_request(self, msg, state):
+        addr, tag = msg["addr"], msg["tag"]
+        if tag & TAG_READ_BIT:
+            self.fail(f"grant request for line 0x{addr:x} carries read tag {tag:#x}")
+        if msg["credited"]:
+            self._spend_token("credited request")
+        requester = self.ref.requester(addr)
+        if requester is None or not requester.closed:
+            self.fail(f"grant request for line 0x{addr:x} tag {tag:#x} with no closed line waiting")
+        full = requester.mask == FULL_MASK
+        if full != (msg["op"] == REQ_GRANT_FULL):
+            self.fail(f"grant request op {msg['op']} for {requester}")
+        if state.grant is not None:
+            self.fail(f"second request for line 0x{addr:x} (tag {tag:#x}) while tag "
+                      f"{state.grant.tag:#x} is {state.grant.state}")
+        if not msg["credited"] and self.rng.random() < self.cfg.retry_rate:
+            self._retry(tag)
+            return
+        if self.rng.random() < self.cfg.error_rate:
+            self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_ERROR, tag))
+            return
+        grant = Grant(tag, msg["op"], self.now)
+        state.grant = grant
+        delay = self.cfg.slow_lines.get(addr)
+        ready = self.now + (self.latency(self.cfg.grant_latency) if delay is None else delay)
+        self.order += 1
+        heapq.heappush(self.grant_queue, (ready, self.order, addr, grant))
+
+    def _retry(self, tag):
+        self.stats["retries"] += 1
+        self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_RETRY, tag))
+
+        def token():
+            self.crd_tokens += 1
+
+        self.post("rspa", self.latency(self.cfg.credit_grant_delay),
+                  ("rspa", RSPA_CRD_GRANT, 0), token)
+
+    def _spend_token(self, what):
+        if self.crd_tokens <= 0:
+            self.fail(f"{what} with no credit grant outstanding")
+        self.crd_tokens -= 1
+
+    def _issue_grants(self):
+        queue = self.grant_queue
+        while queue and queue[0][0] <= self.now:
+            _, _, addr, grant = heapq.heappop(queue)
+            state = self.line(addr)
+            if state.grant is not grant:
+                continue
+            self._writeback_phantom(addr, state)
+            grant.state = "granted"
+            self.stats["grants"] += 1
+
+            def sent(grant=grant, addr=addr):
+                grant.sent_cycle = self.now
+                state = self.line(addr)
+                if self.rng.random() < self.cfg.same_cycle_snoop_rate:
+                    self._snoop(addr, grant, "phantom")
+                self._serve_reads(addr, state)
+
+            if grant.kind == REQ_GRANT_PART and self.merge_en:
+                # The line image is taken now, the home holds it for the bridge
+                self.post("dati", 0, ("dati", DATI_GRANT_DATA, grant.tag, 0,
+                                      self.history.memory(addr)), sent)
+            else:
+                self.post("rspa", 0, ("rspa", RSPA_GRANT, grant.tag), sent)
+
+    def _end_grant(self, addr, state):
+        state.grant = None
+        self._serve_reads(addr, state)
+
+    # ========================================================================
+    # REQ.R
+    # ========================================================================
+
+    def _process_reqr(self):
+        inbox = self.inbox["reqr"]
+        while inbox:
+            msg = inbox.popleft()
+            self._consumed("reqr")
+            op, addr, tag = msg["op"], msg["addr"], msg["tag"]
+            if op != REQ_READ:
+                self.fail(f"REQ.R opcode {op}")
+            if not tag & TAG_READ_BIT:
+                self.fail(f"READ for line 0x{addr:x} carries write tag {tag:#x}")
+            if msg["credited"]:
+                self._spend_token("credited READ")
+            elif self.rng.random() < self.cfg.retry_rate:
+                self._retry(tag)
+                continue
+            state = self.line(addr)
+            state.reads.append(msg)
+            self._serve_reads(addr, state)
+
+    def _serve_reads(self, addr, state):
+        if not state.reads:
+            return
+        grant = state.grant
+        if grant is not None and grant.state == "granted":
+            # Rule 7: snoop the owner, this bridge included
+            if grant.sent_cycle is not None and state.snoop is None and not grant.released_wait:
+                self._snoop(addr, grant, "read")
+            return
+        self._writeback_phantom(addr, state)
+        image = self.history.memory(addr)
+        while state.reads:
+            msg = state.reads.popleft()
+            self.stats["reads"] += 1
+            self.post("dati", self.latency(self.cfg.read_latency),
+                      ("dati", DATI_READ_DATA, msg["tag"], 0, image))
+
+    # ========================================================================
+    # Snoops and phantom agents
+    # ========================================================================
+
+    def _snoop(self, addr, grant, reason):
+        state = self.line(addr)
+        if state.snoop is not None:
+            return
+        if len(self.snoops) >= SNP_TAGS:
+            return
+        while self.next_stag in self.snoops:
+            self.next_stag = (self.next_stag + 1) % SNP_TAGS
+        stag = self.next_stag
+        self.next_stag = (self.next_stag + 1) % SNP_TAGS
+        snoop = Snoop(stag, addr, grant, reason)
+        self.snoops[stag] = snoop
+        state.snoop = snoop
+        grant.snooped = True
+        self.stats["snoops"] += 1
+
+        def sent(snoop=snoop):
+            snoop.sent_cycle = self.now
+
+        self.post("snp", 0, ("snp", stag, addr), sent)
+
+    def _writeback_phantom(self, addr, state):
+        if state.phantom is not None:
+            self.history.write(addr, state.phantom, "phantom", state.phantom)
+            state.phantom = None
+
+    def _phantoms(self):
+        cfg = self.cfg
+        if cfg.snoop_rate and self.rng.random() < cfg.snoop_rate:
+            granted = [(addr, state.grant) for addr, state in self.lines.items()
+                       if state.grant is not None and state.grant.state == "granted"
+                       and state.grant.sent_cycle is not None and state.snoop is None]
+            if granted:
+                addr, grant = self.rng.choice(granted)
+                self._snoop(addr, grant, "phantom")
+        if cfg.phantom_rate and cfg.phantom_lines and self.rng.random() < cfg.phantom_rate:
+            addr = self.rng.choice(cfg.phantom_lines)
+            state = self.line(addr)
+            if state.grant is None and state.snoop is None and not state.reads:
+                self._writeback_phantom(addr, state)
+                state.phantom = self.rng.getrandbits(8 * LINE_BYTES)
+
+    # ========================================================================
+    # Outputs
+    # ========================================================================
+
+    def _drive_idle(self):
+        dut = self.dut
+        dut.home_link_active.value = 0
+        for name in ("reqw_crd", "reqr_crd", "rsps_crd", "dato_crd",
+                     "snp_valid", "rspa_valid", "rspc_valid", "dati_valid"):
+            getattr(dut, name).value = 0
+
+    def _drive(self):
+        dut = self.dut
+        dut.home_link_active.value = int(self.now >= self.link_cycle)
+
+        # Credit returns, one per lane per cycle
+        for lane in INBOUND:
+            pulse = 0
+            if self.owed[lane] and lane not in self.cfg.starve:
+                self.owed[lane] -= 1
+                self.given[lane] += 1
+                pulse = 1
+            getattr(dut, lane + "_crd").value = pulse
+
+        for lane in OUTBOUND:
+            box = self.outbox[lane]
+            if box and box[0][0] <= self.now and self.credits[lane] > 0:
+                _, _, msg, on_send = heapq.heappop(box)
+                self.credits[lane] -= 1
+                self._put(lane, msg)
+                if on_send is not None:
+                    on_send()
+            else:
+                getattr(dut, lane + "_valid").value = 0
+
+    def _put(self, lane, msg):
+        dut = self.dut
+        if lane == "snp":
+            _, stag, addr = msg
+            dut.snp_stag.value = stag
+            dut.snp_addr.value = addr
+        elif lane == "rspa":
+            _, op, tag = msg
+            dut.rspa_op.value = op
+            dut.rspa_tag.value = tag
+        elif lane == "rspc":
+            _, status, tag = msg
+            dut.rspc_status.value = status
+            dut.rspc_tag.value = tag
+        else:
+            _, op, tag, poison, data = msg
+            dut.dati_op.value = op
+            dut.dati_tag.value = tag
+            dut.dati_poison.value = poison
+            dut.dati_data.value = data
+        getattr(dut, lane + "_valid").value = 1
+
+    # ========================================================================
+    # End of test
+    # ========================================================================
+
+    def busy(self):
+        if any(self.outbox[lane] for lane in OUTBOUND):
+            return True
+        if any(self.inbox[lane] for lane in INBOUND) or self.grant_queue or self.snoops:
+            return True
+        return any(state.grant is not None or state.reads for state in self.lines.values())
+
+    def final_check(self):
+        for addr, state in self.lines.items():
+            if state.grant is not None:
+                self.fail(f"end: line 0x{addr:x} grant tag {state.grant.tag:#x} still {state.grant.state}")
+            if state.reads:
+                self.fail(f"end: line 0x{addr:x} has {len(state.reads)} reads waiting")
+        if self.snoops:
+            self.fail(f"end: {len(self.snoops)} snoops never answered")
+        for lane in INBOUND:
+            if self.inbox[lane]:
+                self.fail(f"end: {lane} holds {len(self.inbox[lane])} messages")

@@ -1,0 +1,384 @@
+# ============================================================================
+# refmodel.py : transaction-level model of bridge ordering
+# ============================================================================
+
+from collections import deque
+
+LINE_BYTES = 64
+FULL_MASK = (1 << LINE_BYTES) - 1
+
+BURST_FIXED = 0
+BURST_INCR = 1
+BURST_WRAP = 2
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+
+WRAP_LENGTHS = (2, 4, 8, 16)
+
+_BYTE_MASK_CACHE = {}
+
+
+def mask_bits(mask):
+    """Expand a 64-bit byte mask to a 512-bit bit mask."""
+    bits = _BYTE_MASK_CACHE.get(mask)
+    if bits is None:
+        bits = int.from_bytes(
+            bytes(0xFF if (mask >> i) & 1 else 0 for i in range(LINE_BYTES)), "little")
+        if len(_BYTE_MASK_CACHE) < 4096:
+            _BYTE_MASK_CACHE[mask] = bits
+    return bits
+
+
+def lane_mask(lo, hi):
+    return ((1 << (hi - lo + 1)) - 1) << lo
+
+
+def beat_addresses(addr, length, size, burst):
+    """Byte address of every beat of an AXI burst."""
+    count = length + 1
+    nbytes = 1 << size
+    aligned = addr & ~(nbytes - 1)
+    if burst == BURST_FIXED:
+        return [addr] * count
+    if burst == BURST_WRAP:
+        span = nbytes * count
+        lower = addr & ~(span - 1)
+        return [lower + ((addr - lower) + k * nbytes) % span for k in range(count)]
+    return [addr] + [aligned + k * nbytes for k in range(1, count)]
+
+
+def beat_lanes(beat_addr, size):
+    """Active byte lanes (lo, hi) of one beat."""
+    nbytes = 1 << size
+    lo = beat_addr % LINE_BYTES
+    hi = (beat_addr & ~(nbytes - 1)) % LINE_BYTES + nbytes - 1
+    return lo, hi
+
+
+def burst_rejected(length, burst):
+    if burst == BURST_FIXED or burst not in (BURST_INCR, BURST_WRAP):
+        return True
+    return burst == BURST_WRAP and (length + 1) not in WRAP_LENGTHS
+
+
+# ============================================================================
+# Records
+# ============================================================================
+
+class Line:
+    __slots__ = ("order", "txn", "addr", "mask", "data", "closed", "committed",
+                 "history_pos", "commit_cycle", "comp_cycle")
+
+    def __init__(self, order, txn, addr):
+        self.order = order
+        self.txn = txn
+        self.addr = addr
+        self.mask = 0
+        self.data = 0
+        self.closed = False
+        self.committed = False
+        self.history_pos = None
+        self.commit_cycle = None
+        self.comp_cycle = None
+
+    @property
+    def empty(self):
+        return self.mask == 0 or self.txn.rejected
+
+    def __repr__(self):
+        return (f"line#{self.order}(addr=0x{self.addr:x} txn#{self.txn.index} "
+                f"{'strict' if self.txn.strict else 'relaxed'} mask=0x{self.mask:016x})")
+
+
+class WriteTxn:
+    def __init__(self, index, awid, addr, length, size, burst, lock, user, strict, seq, cycle):
+        self.index = index
+        self.awid = awid
+        self.addr = addr
+        self.length = length
+        self.size = size
+        self.burst = burst
+        self.lock = lock
+        self.user = user
+        self.strict = strict
+        self.seq = seq
+        self.cycle = cycle
+        self.rejected = burst_rejected(length, burst)
+        self.beats = beat_addresses(addr, length, size, burst)
+        self.beats_seen = 0
+        self.lines = []
+        self.complete = False
+        self.bresp = None
+
+    def __repr__(self):
+        kind = "strict" if self.strict else "relaxed"
+        return (f"write#{self.index}(id={self.awid} addr=0x{self.addr:x} len={self.length} "
+                f"size={self.size} burst={self.burst} {kind})")
+
+
+class ReadTxn:
+    def __init__(self, index, arid, addr, length, size, burst, stamp, cycle):
+        self.index = index
+        self.arid = arid
+        self.addr = addr
+        self.length = length
+        self.size = size
+        self.burst = burst
+        self.stamp = stamp
+        self.cycle = cycle
+        self.beats = beat_addresses(addr, length, size, burst)
+        self.beats_seen = 0
+        self.values = []
+
+    def __repr__(self):
+        return (f"read#{self.index}(id={self.arid} addr=0x{self.addr:x} len={self.length} "
+                f"size={self.size} burst={self.burst} stamp={self.stamp})")
+
+
+# ============================================================================
+# Model
+# ============================================================================
+
+class RefModel:
+    """Accepted AXI traffic in, legal fabric outcomes out."""
+
+    def __init__(self, relaxed_en=True, merge_en=True):
+        self.relaxed_en = relaxed_en
+        self.merge_en = merge_en
+        self.writes = []
+        self.reads = []
+        self.lines = []
+        self.strict_txns = []
+        self.open_line = None
+        self.w_queue = deque()
+        self.pending_by_addr = {}
+        self.strict_lines_by_addr = {}
+        self.oldest = 0
+        self.b_pending = {}
+        self.r_pending = {}
+        self.commits = 0
+        self.errors = []
+
+    # Acceptance
+    def accept_aw(self, awid, addr, length, size, burst, lock, user, cycle):
+        strict = not (self.relaxed_en and (user & 1))
+        seq = None
+        if strict:
+            seq = len(self.strict_txns) + 1
+        txn = WriteTxn(len(self.writes), awid, addr, length, size, burst, lock, user,
+                       strict, seq, cycle)
+        self.writes.append(txn)
+        if strict:
+            self.strict_txns.append(txn)
+        self.w_queue.append(txn)
+        self.b_pending.setdefault(awid, deque()).append(txn)
+        return txn
+
+    def accept_w(self, data, strb, last, cycle):
+        if not self.w_queue:
+            return self._error(f"cycle {cycle}: W beat with no accepted AW")
+        txn = self.w_queue[0]
+        beat = txn.beats_seen
+        if beat >= len(txn.beats):
+            return self._error(f"cycle {cycle}: {txn} got more W beats than AWLEN")
+        expect_last = beat == len(txn.beats) - 1
+        if bool(last) != expect_last:
+            self._error(f"cycle {cycle}: {txn} beat {beat} WLAST={last}, expected {int(expect_last)}")
+        txn.beats_seen += 1
+
+        if txn.rejected:
+            # One all-zero-mask line stands for the whole burst
+            if beat == 0:
+                line = self._new_line(txn, txn.addr // LINE_BYTES)
+                line.closed = True
+        else:
+            beat_addr = txn.beats[beat]
+            lo, hi = beat_lanes(beat_addr, txn.size)
+            if strb & ~lane_mask(lo, hi):
+                self._error(f"cycle {cycle}: {txn} beat {beat} strobes 0x{strb:x} outside lanes {lo}..{hi}")
+            line_addr = beat_addr // LINE_BYTES
+            line = self.open_line
+            if line is None or line.txn is not txn or line.addr != line_addr:
+                self._close_open()
+                line = self._new_line(txn, line_addr)
+                self.open_line = line
+            bits = mask_bits(strb)
+            line.data = (line.data & ~bits) | (data & bits)
+            line.mask |= strb
+
+        if expect_last:
+            self._close_open()
+            txn.complete = True
+            self.w_queue.popleft()
+
+    def accept_ar(self, arid, addr, length, size, burst, cycle):
+        txn = ReadTxn(len(self.reads), arid, addr, length, size, burst,
+                      len(self.strict_txns), cycle)
+        self.reads.append(txn)
+        self.r_pending.setdefault(arid, deque()).append(txn)
+        return txn
+
+    def _new_line(self, txn, line_addr):
+        line = Line(len(self.lines), txn, line_addr)
+        self.lines.append(line)
+        txn.lines.append(line)
+        return line
+
+    def _close_open(self):
+        line = self.open_line
+        if line is None:
+            return
+        line.closed = True
+        self.open_line = None
+        if not line.empty:
+            self.pending_by_addr.setdefault(line.addr, deque()).append(line)
+            if line.txn.strict:
+                self.strict_lines_by_addr.setdefault(line.addr, []).append(line)
+
+    # Fabric outcomes
+    def on_commit(self, addr, mask, data, pre_image, history_pos, cycle):
+        """Match one COMMIT seen at the home to the line it must be."""
+        queue = self.pending_by_addr.get(addr)
+        if not queue:
+            return self._error(f"cycle {cycle}: COMMIT to line 0x{addr:x} with no accepted write waiting")
+        line = queue[0]
+        if not line.closed:
+            return self._error(f"cycle {cycle}: COMMIT of {line} before its last beat was accepted")
+
+        self._advance_oldest()
+        if line.txn.strict and self.lines[self.oldest] is not line:
+            older = self.lines[self.oldest]
+            self._error(f"cycle {cycle}: strict {line} committed ahead of older {older}")
+
+        expected_mask = line.mask
+        bits = mask_bits(expected_mask)
+        if self.merge_en:
+            if mask != FULL_MASK:
+                self._error(f"cycle {cycle}: {line} COMMIT mask 0x{mask:016x}, merge builds commit full lines")
+            elif (data & ~bits) != (pre_image & ~bits):
+                self._error(f"cycle {cycle}: {line} merged bytes differ from the home copy")
+        elif mask != expected_mask:
+            self._error(f"cycle {cycle}: {line} COMMIT mask 0x{mask:016x}, expected 0x{expected_mask:016x}")
+        if (data & bits) != (line.data & bits):
+            diff = [i for i in range(LINE_BYTES)
+                    if (expected_mask >> i) & 1
+                    and ((data >> 8 * i) & 0xFF) != ((line.data >> 8 * i) & 0xFF)]
+            self._error(f"cycle {cycle}: {line} COMMIT data differs at bytes {diff[:8]}")
+
+        queue.popleft()
+        line.committed = True
+        line.history_pos = history_pos
+        line.commit_cycle = cycle
+        self.commits += 1
+        return line
+
+    def requester(self, addr):
+        queue = self.pending_by_addr.get(addr)
+        return queue[0] if queue else None
+
+    def on_comp(self, line, cycle):
+        line.comp_cycle = cycle
+
+    def _advance_oldest(self):
+        lines = self.lines
+        while self.oldest < len(lines) and (lines[self.oldest].committed or lines[self.oldest].empty):
+            self.oldest += 1
+
+    # AXI responses
+    def on_b(self, bid, bresp, cycle):
+        queue = self.b_pending.get(bid)
+        if not queue:
+            return self._error(f"cycle {cycle}: B with ID {bid} and no write outstanding")
+        txn = queue.popleft()
+        txn.bresp = bresp
+        if not txn.complete:
+            self._error(f"cycle {cycle}: B for {txn} before its last W beat")
+        expected = RESP_SLVERR if txn.rejected else RESP_OKAY
+        if bresp != expected:
+            self._error(f"cycle {cycle}: B for {txn} is {bresp}, expected {expected}")
+        for line in txn.lines:
+            if line.empty:
+                continue
+            if line.comp_cycle is None or line.comp_cycle >= cycle:
+                self._error(f"cycle {cycle}: B for {txn} before the COMP of {line}")
+                break
+        return txn
+
+    def on_r(self, rid, rdata, rresp, rlast, cycle, history):
+        queue = self.r_pending.get(rid)
+        if not queue:
+            return self._error(f"cycle {cycle}: R beat with ID {rid} and no read outstanding")
+        txn = queue[0]
+        beat = txn.beats_seen
+        txn.beats_seen += 1
+        last = beat == len(txn.beats) - 1
+        if bool(rlast) != last:
+            self._error(f"cycle {cycle}: {txn} beat {beat} RLAST={rlast}, expected {int(last)}")
+        if last:
+            queue.popleft()
+        if rresp != RESP_OKAY:
+            return self._error(f"cycle {cycle}: {txn} beat {beat} RRESP={rresp}, expected OKAY")
+
+        beat_addr = txn.beats[beat]
+        line_addr = beat_addr // LINE_BYTES
+        lo, hi = beat_lanes(beat_addr, txn.size)
+        bits = mask_bits(lane_mask(lo, hi))
+        got = rdata & bits
+        txn.values.append(got)
+
+        # Oldest acceptable version of the line
+        if txn.stamp and not self.strict_txns[txn.stamp - 1].complete:
+            return self._error(f"cycle {cycle}: {txn} returned before the data of older strict "
+                               f"{self.strict_txns[txn.stamp - 1]} was accepted")
+        floor = 0
+        for line in self.strict_lines_by_addr.get(line_addr, ()):
+            if line.txn.seq > txn.stamp:
+                break
+            if not line.committed:
+                return self._error(f"cycle {cycle}: {txn} returned line 0x{line_addr:x} before "
+                                   f"older strict {line} committed")
+            floor = max(floor, line.history_pos)
+
+        versions = history.versions(line_addr)
+        for pos in range(len(versions) - 1, floor - 1, -1):
+            if versions[pos] & bits == got:
+                return txn
+        self._error(f"cycle {cycle}: {txn} beat {beat} line 0x{line_addr:x} data matches no "
+                    f"version at or after {floor} of {len(versions)}")
+        return txn
+
+    # End of test
+    def final_check(self, history):
+        for line in self.lines:
+            if line.empty:
+                continue
+            if not line.committed:
+                self._error(f"end: {line} never committed")
+            elif line.comp_cycle is None:
+                self._error(f"end: {line} never completed")
+        for awid, queue in self.b_pending.items():
+            for txn in queue:
+                self._error(f"end: {txn} never got B")
+        for arid, queue in self.r_pending.items():
+            for txn in queue:
+                self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} R beats")
+        for txn in self.w_queue:
+            self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} W beats")
+
+        # Final memory image, folded from the stimulus
+        for addr in history.addresses():
+            image = history.initial(addr)
+            for kind, payload in history.events(addr):
+                if kind == "phantom":
+                    image = payload
+                else:
+                    bits = mask_bits(payload.mask)
+                    image = (image & ~bits) | (payload.data & bits)
+            if image != history.memory(addr):
+                self._error(f"end: memory line 0x{addr:x} differs from the model image")
+        return self.errors
+
+    def _error(self, msg):
+        self.errors.append(msg)
+        raise AssertionError(msg)

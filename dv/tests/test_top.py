@@ -1,0 +1,169 @@
+# ============================================================================
+# test_top.py : pytest runner for the top-level cocotb tests
+# ============================================================================
+
+import functools
+import os
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import pytest
+
+import cocotb_tools.runner as cocotb_runner
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+TB_DIR = ROOT / "dv" / "tb"
+TEST_DIR = ROOT / "dv" / "tests"
+BUILD_DIR = ROOT / "build" / "dv"
+
+# The machine is shared, so builds stay at two jobs
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+# ============================================================================
+# Builds
+# ============================================================================
+
+BUILDS = {
+    "default":    {"MERGE_EN": 1, "RELAXED_EN": 1},
+    "no_merge":   {"MERGE_EN": 0, "RELAXED_EN": 1},
+    "no_relaxed": {"MERGE_EN": 1, "RELAXED_EN": 0},
+}
+
+# ============================================================================
+# Tests
+# ============================================================================
+# Each entry is (cocotb module, test name, build, seed).
+
+DIRECTED = [
+    "incr_full_lines",
+    "axsize_sweep",
+    "unaligned_first_beats",
+    "wrap_bursts",
+    "wrap_returns_to_first_line",
+    "fixed_burst_slverr",
+    "illegal_wrap_length_slverr",
+    "fixed_write_then_read",
+    "strobe_patterns",
+    "bursts_4k",
+    "same_line_chain",
+    "same_line_against_comp",
+    "full_empty_full_one_line",
+    "read_behind_strict_write",
+    "relaxed_passes_strict",
+    "strict_never_passes",
+    "exclusive_access_okay",
+    "response_order_with_backpressure",
+]
+
+CASES = (
+    [("tb_directed", name, "default", 1) for name in DIRECTED]
+    + [("tb_directed", name, "no_merge", 2) for name in
+       ("strobe_patterns", "axsize_sweep", "same_line_chain", "read_behind_strict_write")]
+    + [("tb_directed", name, "no_relaxed", 3) for name in ("relaxed_passes_strict",)]
+    + [("tb_random", "random_mixed", "default", seed) for seed in (11, 12)]
+    + [("tb_random", "random_mixed", "no_merge", 13)]
+    + [("tb_random", "random_mixed", "no_relaxed", 14)]
+    + [("tb_perf", "write_throughput", "default", 21),
+       ("tb_perf", "read_throughput", "default", 22)]
+)
+
+# Failing cases that the project has accepted for now, each with its reason
+KNOWN_ISSUES = {}
+
+
+@functools.lru_cache(maxsize=None)
+def build(name):
+    os.environ["AGL_ROOT"] = str(ROOT)
+    runner = get_runner("verilator")
+    build_args = [
+        "--assert",
+        "--x-initial", "unique",
+        "--x-assign", "unique",
+        "-Wno-fatal",
+        "-f", str(ROOT / "rtl" / "agl_iocb.f"),
+    ]
+    if os.environ.get("WAVES") == "1":
+        build_args += ["--trace-depth", "1"]
+    runner.build(
+        sources=[TB_DIR / "agl_iocb_tb.sv"],
+        hdl_toplevel="agl_iocb_tb",
+        build_args=build_args,
+        parameters=BUILDS[name],
+        build_dir=BUILD_DIR / name,
+        timescale=("1ns", "1ps"),
+        log_file=BUILD_DIR / f"{name}.build.log",
+    )
+    return runner
+
+
+def run(module, testcase, build_name, seed):
+    runner = build(build_name)
+    for path in (str(TB_DIR), str(TEST_DIR)):
+        if path not in sys.path:
+            sys.path.insert(0, path)
+    params = BUILDS[build_name]
+    test_dir = BUILD_DIR / build_name / "runs" / f"{testcase}_{seed}"
+    results = test_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+    try:
+        runner.test(
+            test_module=module,
+            hdl_toplevel="agl_iocb_tb",
+            testcase=testcase,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            extra_env={
+                "AGL_MERGE_EN": str(params["MERGE_EN"]),
+                "AGL_RELAXED_EN": str(params["RELAXED_EN"]),
+                "AGL_RESULTS_DIR": str(BUILD_DIR),
+            },
+            build_dir=BUILD_DIR / build_name,
+            test_dir=test_dir,
+            results_xml=str(results),
+            log_file=test_dir / "sim.log",
+        )
+    except (SystemExit, RuntimeError):
+        # A failed test or simulator stop; the results file decides below
+        pass
+    return results
+
+
+def failure(results, testcase):
+    """Reason the run failed, or None when it passed."""
+    if not results.exists():
+        return f"{testcase}: the simulation left no results file"
+    tree = ElementTree.parse(results)
+    cases = [case for case in tree.iter("testcase") if case.get("name", "").endswith(testcase)]
+    if not cases:
+        return f"{testcase}: the test did not run"
+    for case in cases:
+        if case.find("failure") is not None or case.find("error") is not None:
+            return f"{testcase}: failed, see {results.parent / 'sim.log'}"
+    return None
+
+
+def case_id(case):
+    module, name, build_name, seed = case
+    return f"{name}-{build_name}-{seed}"
+
+
+@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
+def test_top(case):
+    module, name, build_name, seed = case
+    figure = BUILD_DIR / "perf" / f"{name}.txt"
+    if figure.exists():
+        figure.unlink()
+    results = run(module, name, build_name, seed)
+    if figure.exists():
+        sys.__stdout__.write("\n" + figure.read_text())
+        sys.__stdout__.flush()
+    problem = failure(results, name)
+    if problem is None:
+        return
+    reason = KNOWN_ISSUES.get(case_id(case))
+    if reason:
+        pytest.xfail(f"known issue: {reason}")
+    pytest.fail(problem)
