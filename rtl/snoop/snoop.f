@@ -1,1 +1,3 @@
+${AGL_ROOT}/rtl/snoop/agl_line_cam.sv
+${AGL_ROOT}/rtl/snoop/agl_snoop_decide.sv
 ${AGL_ROOT}/rtl/snoop/agl_snoop_hazard.sv
