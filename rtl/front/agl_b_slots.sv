@@ -93,6 +93,7 @@ module agl_b_slots
   slot_t        free_idx;
   logic         pool_empty;
   logic         pool_full;
+  logic         b_port_fire;
   logic         send_fire;
   slot_t        send_idx;
 
@@ -113,9 +114,11 @@ module agl_b_slots
 
   assign alloc_slot_o = bslot_t'(free_idx);
 
-  // AWs accepted at the port but not yet holding a slot are counted against
-  // the pool, because the AW skid buffer sits between the port and the pool.
-  assign credits_d = credits_q - slot_credit_t'(accept_i) + slot_credit_t'(send_fire);
+  // Port credits run from AW acceptance to the B handshake, so at most
+  // B_SLOTS writes are open at the port. AWs in the skid buffer hold a credit
+  // but no slot yet, and a slot is freed as soon as its B is buffered.
+  assign b_port_fire = s_axi_bvalid_o && s_axi_bready_i;
+  assign credits_d = credits_q - slot_credit_t'(accept_i) + slot_credit_t'(b_port_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
