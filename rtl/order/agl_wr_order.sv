@@ -8,57 +8,741 @@ module agl_wr_order
   import agl_pkg::*;
   import agl_fabric_pkg::*;
 #(
-  parameter int unsigned WR_TRACKERS = 128,
-  parameter bit          MERGE_EN    = 1'b1,
-  parameter bit          RELAXED_EN  = 1'b1
+    parameter int unsigned WR_TRACKERS = 128,
+    parameter bit          MERGE_EN    = 1'b1,
+    parameter bit          RELAXED_EN  = 1'b1
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  output logic        trk_avail_o,
-  output wr_trk_t     trk_idx_o,
-  input  logic        trk_pop_i,
+    output logic    trk_avail_o,
+    output wr_trk_t trk_idx_o,
+    input  logic    trk_pop_i,
 
-  input  logic        line_valid_i,
-  input  wr_line_t    line_i,
+    input logic     line_valid_i,
+    input wr_line_t line_i,
 
-  input  logic        grant_valid_i,
-  input  trk_grant_t  grant_i,
-  input  logic        merge_done_valid_i,
-  input  merge_done_t merge_done_i,
-  input  logic        fail_valid_i,
-  input  wr_trk_t     fail_trk_i,
+    input logic        grant_valid_i,
+    input trk_grant_t  grant_i,
+    input logic        merge_done_valid_i,
+    input merge_done_t merge_done_i,
+    input logic        fail_valid_i,
+    input wr_trk_t     fail_trk_i,
 
-  input  logic        snp_query_valid_i,
-  input  wr_trk_t     snp_query_trk_i,
-  output logic        snp_query_eligible_o,
-  output logic        snp_query_busy_o,
-  input  logic        snp_force_i,
-  input  logic        snp_drop_i,
+    input  logic    snp_query_valid_i,
+    input  wr_trk_t snp_query_trk_i,
+    output logic    snp_query_eligible_o,
+    output logic    snp_query_busy_o,
+    input  logic    snp_force_i,
+    input  logic    snp_drop_i,
 
-  output logic        retire_valid_o,
-  output wr_retire_t  retire_o,
-  output logic        bdone_valid_o,
-  output bdone_t      bdone_o,
+    output logic       retire_valid_o,
+    output wr_retire_t retire_o,
+    output logic       bdone_valid_o,
+    output bdone_t     bdone_o,
 
-  input  logic        dato_credit_i,
-  output logic        dato_reserve_o,
-  output logic        dato_valid_o,
-  output dato_msg_t   dato_o,
+    input  logic      dato_credit_i,
+    output logic      dato_reserve_o,
+    output logic      dato_valid_o,
+    output dato_msg_t dato_o,
 
-  output logic        wbuf_re_o,
-  output wr_trk_t     wbuf_raddr_o,
-  input  line_data_t  wbuf_rdata_i,
-  output logic        wmask_re_o,
-  output wr_trk_t     wmask_raddr_o,
-  input  line_mask_t  wmask_rdata_i,
+    output logic       wbuf_re_o,
+    output wr_trk_t    wbuf_raddr_o,
+    input  line_data_t wbuf_rdata_i,
+    output logic       wmask_re_o,
+    output wr_trk_t    wmask_raddr_o,
+    input  line_mask_t wmask_rdata_i,
 
-  input  seq_t        strict_seq_i,
-  input  logic        contain_clear_i,
-  output seq_t        commit_seq_o,
-  output contain_t    contain_o,
+    input  seq_t     strict_seq_i,
+    input  logic     contain_clear_i,
+    output seq_t     commit_seq_o,
+    output contain_t contain_o,
 
-  output logic        idle_o
+    output logic idle_o
 );
+
+  localparam int unsigned IDX_WIDTH = $clog2(WR_TRACKERS);
+  localparam int unsigned PORT_UNCOMMITTED = 0;
+  localparam int unsigned PORT_RELAXED = 1;
+  localparam int unsigned AGE_PORTS = 2;
+  localparam int unsigned CHECK_OLDEST = 0;
+  localparam int unsigned CHECK_SECOND = 1;
+  localparam int unsigned CHECKS = 2;
+
+  typedef logic [IDX_WIDTH-1:0] idx_t;
+  typedef logic [WR_TRACKERS-1:0] trk_vec_t;
+
+  typedef enum logic [2:0] {
+    TRK_FREE     = 3'd0,
+    TRK_FILL     = 3'd1,
+    TRK_WAIT     = 3'd2,
+    TRK_GRANTED  = 3'd3,
+    TRK_SELECTED = 3'd4
+  } trk_state_e;
+
+  // Lowest set bit of a vector, as a balanced tree
+  function automatic logic [IDX_WIDTH:0] find_first(input trk_vec_t vec);
+    logic        [WR_TRACKERS-1:0]                found;
+    logic        [WR_TRACKERS-1:0][IDX_WIDTH-1:0] index;
+    logic                                         pair_found;
+    logic        [  IDX_WIDTH-1:0]                pair_index;
+    int unsigned                                  level;
+    found = vec;
+    index = '0;
+    level = 0;
+    for (int unsigned width = WR_TRACKERS >> 1; width >= 1; width = width >> 1) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        pair_found = found[2*k] | found[2*k+1];
+        if (found[2*k]) begin
+          pair_index = index[2*k];
+        end else begin
+          pair_index = index[2*k+1];
+          pair_index[level] = 1'b1;
+        end
+        found[k] = pair_found;
+        index[k] = pair_index;
+      end
+      level++;
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  // ==========================================================================
+  // Tracker table
+  // ==========================================================================
+
+  trk_state_e state_q       [WR_TRACKERS];
+  trk_state_e state_d       [WR_TRACKERS];
+  trk_vec_t   strict_q;
+  trk_vec_t   strict_d;
+  trk_vec_t   last_q;
+  trk_vec_t   last_d;
+  trk_vec_t   empty_q;
+  trk_vec_t   empty_d;
+  trk_vec_t   rejected_q;
+  trk_vec_t   rejected_d;
+  trk_vec_t   full_q;
+  trk_vec_t   full_d;
+  trk_vec_t   failed_q;
+  trk_vec_t   failed_d;
+  trk_vec_t   merging_q;
+  trk_vec_t   merging_d;
+  trk_vec_t   merged_q;
+  trk_vec_t   merged_d;
+  trk_vec_t   poison_q;
+  trk_vec_t   poison_d;
+  trk_vec_t   forced_q;
+  trk_vec_t   forced_d;
+
+  rec_idx_t   rec_q         [WR_TRACKERS];
+  bslot_t     bslot_q       [WR_TRACKERS];
+  line_addr_t addr_q        [WR_TRACKERS];
+  seq_t       seq_q         [WR_TRACKERS];
+
+  trk_vec_t   uncommitted;
+  trk_vec_t   ready;
+  trk_vec_t   relaxed_ready;
+
+  idx_t       pool_idx;
+  logic       pool_full;
+  logic       pool_empty;
+  idx_t       line_idx;
+  idx_t       grant_idx;
+  idx_t       merge_idx;
+  idx_t       fail_idx;
+  idx_t       query_idx;
+  logic       line_empty;
+  logic       line_full;
+
+  assign line_idx   = line_i.trk[IDX_WIDTH-1:0];
+  assign grant_idx  = grant_i.trk[IDX_WIDTH-1:0];
+  assign merge_idx  = merge_done_i.trk[IDX_WIDTH-1:0];
+  assign fail_idx   = fail_trk_i[IDX_WIDTH-1:0];
+  assign query_idx  = snp_query_trk_i[IDX_WIDTH-1:0];
+  assign line_empty = (line_i.mask == '0) || line_i.rejected;
+  assign line_full  = (line_i.mask == '1);
+
+  // Commit pipeline registers, declared here for the table update
+  logic select_valid;
+  idx_t select_idx;
+  logic s2_valid_q;
+  idx_t s2_trk_q;
+
+  // --------------------------------------------------------------------------
+  // Next state
+  // --------------------------------------------------------------------------
+  // A drop in the same cycle as a grant wins, because the snoop unit has
+  // already answered CANCELLED for that grant. A merge started by the grant
+  // still runs, so merging is kept until its done event.
+
+  always_comb begin
+    strict_d   = strict_q;
+    last_d     = last_q;
+    empty_d    = empty_q;
+    rejected_d = rejected_q;
+    full_d     = full_q;
+    failed_d   = failed_q;
+    merging_d  = merging_q;
+    merged_d   = merged_q;
+    poison_d   = poison_q;
+    forced_d   = forced_q;
+    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+      state_d[i] = state_q[i];
+
+      // allocation
+      if (trk_pop_i && (pool_idx == idx_t'(i))) begin
+        state_d[i] = TRK_FILL;
+      end
+
+      // line close
+      if (line_valid_i && (line_idx == idx_t'(i))) begin
+        state_d[i]    = TRK_WAIT;
+        strict_d[i]   = line_i.strict || !RELAXED_EN;
+        last_d[i]     = line_i.last;
+        empty_d[i]    = line_empty;
+        rejected_d[i] = line_i.rejected;
+        full_d[i]     = line_full;
+        failed_d[i]   = 1'b0;
+        merging_d[i]  = 1'b0;
+        merged_d[i]   = 1'b0;
+        poison_d[i]   = 1'b0;
+        forced_d[i]   = 1'b0;
+      end
+
+      // grant and merge
+      if (grant_valid_i && (grant_idx == idx_t'(i))) begin
+        state_d[i]   = TRK_GRANTED;
+        merging_d[i] = grant_i.merging;
+      end
+      if (merge_done_valid_i && (merge_idx == idx_t'(i))) begin
+        merging_d[i] = 1'b0;
+        merged_d[i]  = 1'b1;
+        poison_d[i]  = merge_done_i.poison;
+      end
+
+      // failure
+      if (fail_valid_i && (fail_idx == idx_t'(i))) begin
+        failed_d[i] = 1'b1;
+      end
+
+      // snoop decision
+      if (snp_query_valid_i && (query_idx == idx_t'(i))) begin
+        if (snp_drop_i) begin
+          state_d[i] = TRK_WAIT;
+        end
+        if (snp_force_i) begin
+          forced_d[i] = 1'b1;
+        end
+      end
+
+      // commit select and free
+      if (select_valid && (select_idx == idx_t'(i))) begin
+        state_d[i]  = TRK_SELECTED;
+        forced_d[i] = 1'b0;
+      end
+      if (s2_valid_q && (s2_trk_q == idx_t'(i))) begin
+        state_d[i] = TRK_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+        state_q[i] <= TRK_FREE;
+      end
+      strict_q   <= '0;
+      last_q     <= '0;
+      empty_q    <= '0;
+      rejected_q <= '0;
+      full_q     <= '0;
+      failed_q   <= '0;
+      merging_q  <= '0;
+      merged_q   <= '0;
+      poison_q   <= '0;
+      forced_q   <= '0;
+    end else begin
+      for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+        state_q[i] <= state_d[i];
+      end
+      strict_q   <= strict_d;
+      last_q     <= last_d;
+      empty_q    <= empty_d;
+      rejected_q <= rejected_d;
+      full_q     <= full_d;
+      failed_q   <= failed_d;
+      merging_q  <= merging_d;
+      merged_q   <= merged_d;
+      poison_q   <= poison_d;
+      forced_q   <= forced_d;
+    end
+  end
+
+  // Line fields, written once per line and read only while it is live
+  always_ff @(posedge clk_i) begin
+    if (line_valid_i) begin
+      rec_q[line_idx]   <= line_i.rec;
+      bslot_q[line_idx] <= line_i.bslot;
+      addr_q[line_idx]  <= line_i.addr;
+      seq_q[line_idx]   <= line_i.seq;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Status vectors
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+      uncommitted[i] = (state_q[i] == TRK_WAIT) || (state_q[i] == TRK_GRANTED);
+      ready[i]       = !merging_q[i] &&
+                       ((state_q[i] == TRK_GRANTED) ||
+                        ((state_q[i] == TRK_WAIT) && (empty_q[i] || failed_q[i])));
+    end
+  end
+
+  assign relaxed_ready = ready & ~strict_q & ~failed_q;
+
+  // ==========================================================================
+  // Tracker pool
+  // ==========================================================================
+
+  agl_free_list #(
+      .ENTRIES  (WR_TRACKERS),
+      .IDX_WIDTH(IDX_WIDTH)
+  ) u_pool (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .avail_o   (trk_avail_o),
+      .idx_o     (pool_idx),
+      .pop_i     (trk_pop_i),
+      .push_i    (s2_valid_q),
+      .push_idx_i(s2_trk_q),
+      .empty_o   (pool_empty),
+      .full_o    (pool_full)
+  );
+
+  assign trk_idx_o = wr_trk_t'(pool_idx);
+
+  // ==========================================================================
+  // Age order
+  // ==========================================================================
+  // The oldest and second-oldest of each set are registered. They describe
+  // the set as it was one cycle ago, and the only tracker that has left it
+  // since is the one selected in that cycle (s2_trk_q). Lines entered since
+  // are younger than both, so they never change the answer.
+
+  logic [AGE_PORTS-1:0][WR_TRACKERS-1:0] age_req;
+  logic [AGE_PORTS-1:0][WR_TRACKERS-1:0] age_first;
+  logic [AGE_PORTS-1:0][WR_TRACKERS-1:0] age_second;
+
+  assign age_req[PORT_UNCOMMITTED] = uncommitted;
+  assign age_req[PORT_RELAXED]     = relaxed_ready;
+
+  agl_age_matrix #(
+      .ENTRIES(WR_TRACKERS),
+      .PORTS  (AGE_PORTS)
+  ) u_age (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .insert_i    (line_valid_i),
+      .insert_idx_i(line_idx),
+      .req_i       (age_req),
+      .first_o     (age_first),
+      .second_o    (age_second)
+  );
+
+  logic [IDX_WIDTH:0] oldest_enc;
+  logic [IDX_WIDTH:0] second_enc;
+  logic [IDX_WIDTH:0] relaxed_first_enc;
+  logic [IDX_WIDTH:0] relaxed_second_enc;
+
+  assign oldest_enc         = find_first(age_first[PORT_UNCOMMITTED]);
+  assign second_enc         = find_first(age_second[PORT_UNCOMMITTED]);
+  assign relaxed_first_enc  = find_first(age_first[PORT_RELAXED]);
+  assign relaxed_second_enc = find_first(age_second[PORT_RELAXED]);
+
+  logic oldest_valid_q;
+  idx_t oldest_idx_q;
+  logic second_valid_q;
+  idx_t second_idx_q;
+  logic relaxed_first_valid_q;
+  idx_t relaxed_first_idx_q;
+  logic relaxed_second_valid_q;
+  idx_t relaxed_second_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_valid_q         <= 1'b0;
+      oldest_idx_q           <= '0;
+      second_valid_q         <= 1'b0;
+      second_idx_q           <= '0;
+      relaxed_first_valid_q  <= 1'b0;
+      relaxed_first_idx_q    <= '0;
+      relaxed_second_valid_q <= 1'b0;
+      relaxed_second_idx_q   <= '0;
+    end else begin
+      {oldest_valid_q, oldest_idx_q}                 <= oldest_enc;
+      {second_valid_q, second_idx_q}                 <= second_enc;
+      {relaxed_first_valid_q, relaxed_first_idx_q}   <= relaxed_first_enc;
+      {relaxed_second_valid_q, relaxed_second_idx_q} <= relaxed_second_enc;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Head
+  // --------------------------------------------------------------------------
+
+  logic head_from_second;
+  logic head_valid;
+  idx_t head_idx;
+
+  assign head_from_second = s2_valid_q && (s2_trk_q == oldest_idx_q);
+  assign head_valid       = head_from_second ? second_valid_q : oldest_valid_q;
+  assign head_idx         = head_from_second ? second_idx_q : oldest_idx_q;
+
+  // ==========================================================================
+  // Containment
+  // ==========================================================================
+  // Both head candidates are checked in parallel from flops, and the result
+  // is picked by head_from_second, to keep the window compare off the front
+  // of the select path.
+
+  seq_t check_seq      [CHECKS];
+  logic check_hit      [CHECKS];
+  logic head_contained;
+  logic fail_strict;
+  logic fail_relaxed;
+  logic select_last;
+  seq_t head_seq;
+
+  assign check_seq[CHECK_OLDEST] = seq_q[oldest_idx_q];
+  assign check_seq[CHECK_SECOND] = seq_q[second_idx_q];
+  assign head_seq = head_from_second ? check_seq[CHECK_SECOND] : check_seq[CHECK_OLDEST];
+  assign head_contained          = strict_q[head_idx] &&
+                                   (head_from_second ? check_hit[CHECK_SECOND]
+                                                     : check_hit[CHECK_OLDEST]);
+
+  agl_wr_contain #(
+      .CHECKS(CHECKS)
+  ) u_contain (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .select_last_i (select_last),
+      .select_seq_i  (head_seq),
+      .fail_strict_i (fail_strict),
+      .fail_seq_i    (head_seq),
+      .fail_relaxed_i(fail_relaxed),
+      .clear_i       (contain_clear_i),
+      .clear_seq_i   (strict_seq_i),
+      .check_seq_i   (check_seq),
+      .contained_o   (check_hit),
+      .contain_o     (contain_o)
+  );
+
+  // ==========================================================================
+  // Commit select
+  // ==========================================================================
+  // Priority is a forced commit, then the head, then the oldest ready
+  // relaxed line. A tracker under a snoop query is locked out for the cycle.
+
+  logic [IDX_WIDTH:0] forced_enc;
+  logic               forced_hit;
+  idx_t               forced_idx;
+  logic               head_hit;
+  logic               relaxed_first_hit;
+  logic               relaxed_second_hit;
+  logic               relaxed_hit;
+  idx_t               relaxed_idx;
+  logic               select_hit;
+  logic               select_forced;
+  logic               select_is_head;
+  logic               select_contained;
+  logic               select_data;
+  logic               select_failed;
+
+  function automatic logic locked(input idx_t idx);
+    return snp_query_valid_i && (query_idx == idx);
+  endfunction
+
+  assign forced_enc = find_first(forced_q & ready);
+  assign {forced_hit, forced_idx} = forced_enc;
+
+  assign head_hit = head_valid && ready[head_idx] && !locked(head_idx);
+  assign relaxed_first_hit = relaxed_first_valid_q && relaxed_ready[relaxed_first_idx_q] && !locked(
+      relaxed_first_idx_q
+  );
+  assign relaxed_second_hit = relaxed_second_valid_q &&
+                              relaxed_ready[relaxed_second_idx_q] &&
+                              !locked(
+      relaxed_second_idx_q
+  );
+  assign relaxed_hit = relaxed_first_hit || relaxed_second_hit;
+  assign relaxed_idx = relaxed_first_hit ? relaxed_first_idx_q : relaxed_second_idx_q;
+
+  assign select_forced = forced_hit;
+
+  always_comb begin
+    select_hit = 1'b1;
+    if (forced_hit) begin
+      select_idx = forced_idx;
+    end else if (head_hit) begin
+      select_idx = head_idx;
+    end else if (relaxed_hit) begin
+      select_idx = relaxed_idx;
+    end else begin
+      select_hit = 1'b0;
+      select_idx = head_idx;
+    end
+  end
+
+  assign select_is_head = head_valid && (select_idx == head_idx);
+  assign select_contained = select_is_head && head_contained;
+  assign select_failed = failed_q[select_idx] || select_contained;
+  assign select_data = (state_q[select_idx] == TRK_GRANTED) && !select_failed;
+  assign select_valid = select_hit && (!select_data || dato_credit_i);
+  assign dato_reserve_o = select_valid && select_data;
+
+  // Containment events and the selected strict sequence. Strict lines are
+  // selected only as the head, so the head's number is theirs.
+  assign fail_strict  = select_valid && strict_q[select_idx] && failed_q[select_idx] &&
+                        !select_contained;
+  assign fail_relaxed = select_valid && !strict_q[select_idx] && failed_q[select_idx];
+  assign select_last = select_valid && strict_q[select_idx] && last_q[select_idx];
+
+  // ==========================================================================
+  // Snoop query
+  // ==========================================================================
+  // A grant arriving in the query cycle counts, so a head granted and
+  // snooped together keeps its grant.
+
+  logic query_granted;
+  logic query_is_head;
+  logic query_in_s3;
+
+  assign query_granted = (state_q[query_idx] == TRK_GRANTED) ||
+                         (grant_valid_i && (grant_idx == query_idx) && !grant_i.merging &&
+                          (state_q[query_idx] == TRK_WAIT));
+  assign query_is_head = head_valid && (head_idx == query_idx);
+
+  assign snp_query_busy_o = snp_query_valid_i &&
+                            ((state_q[query_idx] == TRK_SELECTED) || forced_q[query_idx] ||
+                             query_in_s3);
+  assign snp_query_eligible_o = snp_query_valid_i && query_granted && !merging_q[query_idx] &&
+                                !failed_q[query_idx] && !snp_query_busy_o &&
+                                (!strict_q[query_idx] || (query_is_head && !head_contained));
+
+  // ==========================================================================
+  // Commit pipeline
+  // ==========================================================================
+  // S1 is the select above. S2 reads the data RAM and frees the tracker. S3
+  // drives DAT.O, the retire event and the B decrement.
+
+  logic       s2_forced_q;
+  logic       s2_data_q;
+  logic       s2_failed_q;
+  logic       s3_valid_q;
+  idx_t       s3_trk_q;
+  logic       s3_forced_q;
+  logic       s3_data_q;
+  logic       s3_failed_q;
+  logic       s3_error_q;
+  logic       s3_advance_q;
+  logic       s3_poison_q;
+  rec_idx_t   s3_rec_q;
+  bslot_t     s3_bslot_q;
+  line_addr_t s3_addr_q;
+  seq_t       s3_seq_q;
+  seq_t       commit_seq_q;
+  seq_t       commit_seq_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q   <= 1'b0;
+      s2_trk_q     <= '0;
+      s2_forced_q  <= 1'b0;
+      s2_data_q    <= 1'b0;
+      s2_failed_q  <= 1'b0;
+      s3_valid_q   <= 1'b0;
+      s3_trk_q     <= '0;
+      s3_forced_q  <= 1'b0;
+      s3_data_q    <= 1'b0;
+      s3_failed_q  <= 1'b0;
+      s3_error_q   <= 1'b0;
+      s3_advance_q <= 1'b0;
+      s3_poison_q  <= 1'b0;
+      commit_seq_q <= '0;
+    end else begin
+      s2_valid_q   <= select_valid;
+      s2_trk_q     <= select_idx;
+      s2_forced_q  <= select_forced;
+      s2_data_q    <= select_data;
+      s2_failed_q  <= select_failed;
+      s3_valid_q   <= s2_valid_q;
+      s3_trk_q     <= s2_trk_q;
+      s3_forced_q  <= s2_forced_q;
+      s3_data_q    <= s2_data_q;
+      s3_failed_q  <= s2_failed_q;
+      s3_error_q   <= s2_failed_q || rejected_q[s2_trk_q];
+      s3_advance_q <= strict_q[s2_trk_q] && last_q[s2_trk_q];
+      s3_poison_q  <= poison_q[s2_trk_q];
+      commit_seq_q <= commit_seq_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_rec_q   <= rec_q[s2_trk_q];
+      s3_bslot_q <= bslot_q[s2_trk_q];
+      s3_addr_q  <= addr_q[s2_trk_q];
+      s3_seq_q   <= seq_q[s2_trk_q];
+    end
+  end
+
+  // S2 RAM reads
+  assign wbuf_re_o           = s2_valid_q && s2_data_q;
+  assign wbuf_raddr_o        = wr_trk_t'(s2_trk_q);
+  assign wmask_re_o          = !MERGE_EN && s2_valid_q && s2_data_q;
+  assign wmask_raddr_o       = wr_trk_t'(s2_trk_q);
+
+  // S3 outputs
+  assign query_in_s3         = s3_valid_q && (s3_trk_q == query_idx);
+
+  assign retire_valid_o      = s3_valid_q;
+  assign retire_o.trk        = wr_trk_t'(s3_trk_q);
+  assign retire_o.rec        = s3_rec_q;
+  assign retire_o.forced     = s3_forced_q;
+  assign retire_o.no_traffic = !s3_data_q;
+  assign retire_o.failed     = s3_failed_q;
+
+  assign bdone_valid_o       = s3_valid_q && !s3_data_q;
+  assign bdone_o.bslot       = s3_bslot_q;
+  assign bdone_o.error       = s3_error_q;
+
+  assign dato_valid_o        = s3_valid_q && s3_data_q;
+  assign dato_o.src          = '0;
+  assign dato_o.tag          = tag_of_rec(s3_rec_q);
+  assign dato_o.addr         = s3_addr_q;
+  assign dato_o.poison       = s3_poison_q;
+  assign dato_o.mask         = MERGE_EN ? '1 : wmask_rdata_i;
+  assign dato_o.data         = wbuf_rdata_i;
+
+  assign commit_seq_d        = (s3_valid_q && s3_advance_q) ? s3_seq_q : commit_seq_q;
+  assign commit_seq_o        = commit_seq_q;
+
+  assign idle_o              = pool_full && !s2_valid_q && !s3_valid_q;
+
+  // Fields the ordering engine has no use for
+  logic unused_inputs;
+  assign unused_inputs = ^{line_i.id, line_i.age, pool_empty};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+`ifndef AGL_NO_ASSERT
+
+  // Reference allocation order, kept as plain counters so the checks below
+  // do not lean on the age matrix they are checking.
+  longint unsigned ref_count_q;
+  longint unsigned ref_stamp_q        [WR_TRACKERS];
+  longint unsigned ref_strict_stamp_q;
+  logic            ref_strict_seen_q;
+  logic            ref_oldest_valid;
+  idx_t            ref_oldest_idx;
+  int unsigned     reserved_q;
+  trk_vec_t        uncommitted_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_count_q        <= '0;
+      ref_strict_stamp_q <= '0;
+      ref_strict_seen_q  <= 1'b0;
+      reserved_q         <= '0;
+    end else begin
+      if (line_valid_i) begin
+        ref_stamp_q[line_idx] <= ref_count_q;
+        ref_count_q           <= ref_count_q + 1;
+      end
+      if (select_valid && strict_q[select_idx]) begin
+        ref_strict_stamp_q <= ref_stamp_q[select_idx];
+        ref_strict_seen_q  <= 1'b1;
+      end
+      reserved_q <= reserved_q + (dato_reserve_o ? 1 : 0) - (dato_valid_o ? 1 : 0);
+    end
+  end
+
+  always_comb begin
+    ref_oldest_valid = 1'b0;
+    ref_oldest_idx   = '0;
+    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+      if (uncommitted[i] &&
+          (!ref_oldest_valid || (ref_stamp_q[i] < ref_stamp_q[ref_oldest_idx]))) begin
+        ref_oldest_valid = 1'b1;
+        ref_oldest_idx   = idx_t'(i);
+      end
+    end
+    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+      uncommitted_next[i] = (state_d[i] == TRK_WAIT) || (state_d[i] == TRK_GRANTED);
+    end
+  end
+
+  // head
+  `AGL_ASSERT(a_head_is_oldest, head_valid |-> (ref_oldest_valid && (head_idx == ref_oldest_idx)))
+  `AGL_ASSERT(a_head_lag_only_after_entry, (ref_oldest_valid && !head_valid) |-> ($past
+                                           (line_valid_i) && (ref_oldest_idx == $past(line_idx))))
+
+  // exactly once, at most one per cycle
+  `AGL_ASSERT(a_pop_free, trk_pop_i |-> (state_q[pool_idx] == TRK_FREE))
+  `AGL_ASSERT(
+      a_line_filled,
+      line_valid_i |-> ((state_q[line_idx] == TRK_FILL) || (trk_pop_i && (pool_idx == line_idx))))
+  `AGL_ASSERT(a_select_uncommitted, select_valid |-> uncommitted[select_idx])
+  `AGL_ASSERT(a_one_commit_per_cycle, $onehot0(uncommitted & ~uncommitted_next))
+  `AGL_ASSERT(a_leave_only_by_select, (|(uncommitted & ~uncommitted_next)) |-> select_valid)
+
+  // ordering and eligibility
+  `AGL_ASSERT(
+      a_strict_in_order,
+      (select_valid && strict_q[select_idx]) |-> ((select_idx == ref_oldest_idx) && (!ref_strict_seen_q || (ref_stamp_q[select_idx] > ref_strict_stamp_q))))
+  `AGL_ASSERT(
+      a_commit_eligible,
+      dato_reserve_o |-> ((state_q[select_idx] == TRK_GRANTED) && !merging_q[select_idx] && (!strict_q[select_idx] || (select_idx == ref_oldest_idx))))
+  `AGL_ASSERT(a_failed_relaxed_at_head, fail_relaxed |-> (select_idx == ref_oldest_idx))
+  `AGL_ASSERT(a_merge_build_full_line,
+              (MERGE_EN && dato_reserve_o) |-> (full_q[select_idx] || merged_q[select_idx]))
+
+  // DAT.O credit
+  `AGL_ASSERT(a_reserve_with_credit, dato_reserve_o |-> dato_credit_i)
+  `AGL_ASSERT(a_dato_reserved, dato_valid_o |-> (reserved_q > 0))
+  `AGL_ASSERT(a_reserved_bounded, reserved_q <= 2)
+
+  // committed sequence
+  `AGL_ASSERT(a_commit_seq_monotonic, seq_ge(commit_seq_d, commit_seq_q))
+
+  // inputs from the snoop unit and the merge engine
+  `AGL_ASSERT(a_grant_waiting, grant_valid_i |-> (state_q[grant_idx] == TRK_WAIT))
+  `AGL_ASSERT(a_merge_done_merging, merge_done_valid_i |-> merging_q[merge_idx])
+  `AGL_ASSERT(a_fail_waiting, fail_valid_i |-> (state_q[fail_idx] == TRK_WAIT))
+  `AGL_ASSERT(a_force_eligible, snp_force_i |-> (snp_query_valid_i && snp_query_eligible_o))
+  `AGL_ASSERT(a_drop_idle,
+              snp_drop_i |-> (snp_query_valid_i && !snp_query_eligible_o && !snp_query_busy_o))
+  `AGL_ASSERT(a_force_or_drop, !(snp_force_i && snp_drop_i))
+  `AGL_ASSERT(a_forced_ready, (|forced_q) |-> (|(forced_q & ready)))
+
+  // outputs
+  `AGL_ASSERT_KNOWN(a_retire_known, retire_valid_o, retire_o)
+  `AGL_ASSERT_KNOWN(a_bdone_known, bdone_valid_o, bdone_o)
+  `AGL_ASSERT_KNOWN(a_dato_known, dato_valid_o, dato_o.addr)
+
+  `AGL_COVER(c_back_to_back_strict, select_valid && strict_q[select_idx] && $past(select_valid)
+             && head_from_second)
+  `AGL_COVER(c_forced_commit, retire_valid_o && retire_o.forced && !retire_o.no_traffic)
+  `AGL_COVER(c_relaxed_pass, select_valid && !select_is_head && (state_q[head_idx] == TRK_WAIT))
+  `AGL_COVER(c_contained_retire, select_valid && select_contained)
+
+`endif
+`endif
 
 endmodule

@@ -1,1 +1,3 @@
+${AGL_ROOT}/rtl/order/agl_age_matrix.sv
+${AGL_ROOT}/rtl/order/agl_wr_contain.sv
 ${AGL_ROOT}/rtl/order/agl_wr_order.sv
