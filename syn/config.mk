@@ -26,6 +26,7 @@ export SDC_FILE            = $(AGL_ROOT)/syn/constraints.sdc
 # ============================================================================
 
 export SYNTH_HDL_FRONTEND  = slang
+export VERILOG_DEFINES     = -D AGL_RAM_MACROS
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
 

@@ -20,7 +20,10 @@ module agl_ram_1r1w #(
   output logic [WIDTH-1:0]      rdata_o
 );
 
-`ifdef SYNTHESIS
+  // The macro branch is selected by the synthesis flow with its own define.
+  // SYNTHESIS would not do, because the elaboration checks read the RTL
+  // through a front end that sets it and have no macro model.
+`ifdef AGL_RAM_MACROS
 
   // ==========================================================================
   // Register-file macro tiles

@@ -257,20 +257,17 @@ module agl_csr
 
   logic [TIMEOUT_WIDTH-1:0] prescale_count_q;
   logic                     timeout_tick_q;
+  logic                     tick_due;
+
+  assign tick_due = (timeout_q != '0) && (prescale_count_q >= timeout_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prescale_count_q <= '0;
       timeout_tick_q   <= 1'b0;
-    end else if (timeout_q == '0) begin
-      prescale_count_q <= '0;
-      timeout_tick_q   <= 1'b0;
-    end else if (prescale_count_q >= timeout_q) begin
-      prescale_count_q <= '0;
-      timeout_tick_q   <= 1'b1;
     end else begin
-      prescale_count_q <= prescale_count_q + 1'b1;
-      timeout_tick_q   <= 1'b0;
+      prescale_count_q <= ((timeout_q == '0) || tick_due) ? '0 : prescale_count_q + 1'b1;
+      timeout_tick_q   <= tick_due;
     end
   end
 

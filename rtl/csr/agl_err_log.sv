@@ -50,16 +50,10 @@ module agl_err_log
     stored  = '0;
     dropped = 1'b0;
     for (int s = 0; s < ERR_SOURCES; s++) begin
-      store_valid[s] = 1'b0;
+      store_valid[s] = event_valid_i[s] && (stored < free);
       store_slot[s]  = wr_ptr_q + PTR_WIDTH'(stored);
-      if (event_valid_i[s]) begin
-        if (stored < free) begin
-          store_valid[s] = 1'b1;
-          stored         = stored + 1'b1;
-        end else begin
-          dropped = 1'b1;
-        end
-      end
+      stored         = stored + FREE_WIDTH'(store_valid[s]);
+      dropped        = dropped || (event_valid_i[s] && !store_valid[s]);
     end
   end
 
