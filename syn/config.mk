@@ -27,6 +27,9 @@ export SDC_FILE            = $(AGL_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export VERILOG_DEFINES     = -D AGL_RAM_MACROS
+
+# The 128-entry age matrix unrolls past the front end's default loop limit
+export SYNTH_SLANG_ARGS    = --unroll-limit=1000000
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
 
