@@ -43,17 +43,19 @@ lint:
 # Elaboration checks
 # ============================================================================
 
-elab:
-	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  echo "== yosys ($$b)"; \
-	  ( cd $(BUILD)/elab && yosys -q -l $$b.log \
-	    -p "read_slang -f $(AGL_ROOT)/$(FILELIST) --top $(TOP) $(call sl_params,$$b); script $(AGL_ROOT)/syn/elab_check.ys" && \
-	    mv elab.il $$b.il ); \
-	  if grep -E "^ +connect .* [0-9]+'x+$$" $(BUILD)/elab/$$b.il; then \
-	    echo "elab: undriven nets in $$b"; exit 1; fi; \
-	done
+elab: $(addprefix elab-,$(BUILDS))
 	@echo "elab: all builds clean"
+
+# The slang front end ties an undriven net to x, so a module-level connection
+# to an x constant in the written netlist marks an undriven net
+elab-%:
+	@mkdir -p $(BUILD)/elab/$*
+	@echo "== yosys ($*)"
+	@cd $(BUILD)/elab/$* && yosys -q -l yosys.log \
+	  -p "read_slang -f $(AGL_ROOT)/$(FILELIST) --top $(TOP) --unroll-limit=1000000 $(call sl_params,$*); script $(AGL_ROOT)/syn/elab_check.ys"
+	@if grep -E "^  connect .* [0-9]+'x+$$" $(BUILD)/elab/$*/elab.il; then \
+	  echo "elab: undriven nets in $*"; exit 1; fi
+	@rm -f $(BUILD)/elab/$*/elab.il
 
 # ============================================================================
 # Tests

@@ -13,6 +13,5 @@ select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 # Multiply driven nets and combinational loops
 check -assert
 
-# The slang front end ties an undriven net to x, so the netlist is kept for
-# the undriven scan in the Makefile
+# Netlist for the undriven scan
 write_rtlil elab.il

@@ -239,8 +239,11 @@ module agl_iocb
   logic         wbuf_re;
   wr_trk_t      wbuf_raddr;
   line_data_t   wbuf_rdata;
+  // The ordering engine reads the mask only in builds without merge
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         ord_wmask_re;
   wr_trk_t      ord_wmask_raddr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         mrg_wmask_re;
   wr_trk_t      mrg_wmask_raddr;
   logic         wmask_re;
