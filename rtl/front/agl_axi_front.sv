@@ -88,25 +88,6 @@ module agl_axi_front
   } w_entry_t;
 
   // ==========================================================================
-  // Port gates
-  // ==========================================================================
-  // Both ready outputs stay low in reset and in the first cycle after it,
-  // because the skid buffers report ready while empty.
-
-  logic aw_open_q;
-  logic w_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_open_q <= 1'b0;
-      w_open_q  <= 1'b0;
-    end else begin
-      aw_open_q <= !aw_block_i;
-      w_open_q  <= 1'b1;
-    end
-  end
-
-  // ==========================================================================
   // AW acceptance and sequence numbers
   // ==========================================================================
 
@@ -121,7 +102,10 @@ module agl_axi_front
   age_t      age_d;
   aw_entry_t aw_in;
 
-  assign aw_gate                  = aw_open_q && slot_accept_ok;
+  // The synchronized reset gates both ready outputs, because the skid buffers
+  // report ready while empty. The ports then accept in the first cycle after
+  // reset.
+  assign aw_gate                  = rst_ni && slot_accept_ok && !aw_block_i;
   assign s_axi_awready_o          = aw_skid_ready && aw_gate;
   assign aw_fire                  = s_axi_awvalid_i && s_axi_awready_o;
   assign aw_strict                = !RELAXED_EN || !s_axi_awuser_i;
@@ -179,7 +163,7 @@ module agl_axi_front
   w_entry_t w_in;
   w_entry_t w_head;
 
-  assign s_axi_wready_o = w_skid_ready && w_open_q;
+  assign s_axi_wready_o = w_skid_ready && rst_ni;
 
   assign w_in.data = s_axi_wdata_i;
   assign w_in.strb = s_axi_wstrb_i;
@@ -190,7 +174,7 @@ module agl_axi_front
   ) u_w_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(s_axi_wvalid_i && w_open_q),
+      .valid_i(s_axi_wvalid_i && rst_ni),
       .ready_o(w_skid_ready),
       .data_i (w_in),
       .valid_o(w_valid),

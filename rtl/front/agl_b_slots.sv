@@ -57,7 +57,7 @@ module agl_b_slots
   // Slot state
   // ==========================================================================
   // A slot is open from its AW until its B enters the output buffer. The head
-  // flag marks the oldest open slot of an ID, and cand marks a slot whose
+  // flag marks the oldest open slot of an ID, and complete marks a slot whose
   // lines are all made and done.
 
   slot_vec_t    open_q;
@@ -68,8 +68,8 @@ module agl_b_slots
   slot_vec_t    last_d;
   slot_vec_t    error_q;
   slot_vec_t    error_d;
-  slot_vec_t    cand_q;
-  slot_vec_t    cand_d;
+  slot_vec_t    complete_q;
+  slot_vec_t    complete_d;
   slot_vec_t    next_valid_q;
   slot_vec_t    next_valid_d;
   count_t       count_q      [B_SLOTS];
@@ -89,28 +89,45 @@ module agl_b_slots
   // ==========================================================================
   // Slot pool
   // ==========================================================================
+  // Free slot numbers sit in a ring that starts full, so taking and returning
+  // a slot needs no search.
 
+  slot_t        free_ring_q  [B_SLOTS];
+  slot_t        free_rd_q;
+  slot_t        free_wr_q;
+  slot_credit_t free_count_q;
+  slot_credit_t free_count_d;
+  logic         free_avail_q;
   slot_t        free_idx;
-  logic         pool_empty;
-  logic         pool_full;
   logic         b_port_fire;
   logic         send_fire;
   slot_t        send_idx;
 
-  agl_free_list #(
-      .ENTRIES  (B_SLOTS),
-      .IDX_WIDTH(SLOT_WIDTH)
-  ) u_free (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .avail_o   (alloc_avail_o),
-      .idx_o     (free_idx),
-      .pop_i     (alloc_i),
-      .push_i    (send_fire),
-      .push_idx_i(send_idx),
-      .empty_o   (pool_empty),
-      .full_o    (pool_full)
-  );
+  assign free_idx      = free_ring_q[free_rd_q];
+  assign free_count_d  = free_count_q - slot_credit_t'(alloc_i) + slot_credit_t'(send_fire);
+  assign alloc_avail_o = free_avail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < B_SLOTS; s++) begin
+        free_ring_q[s] <= slot_t'(s);
+      end
+      free_rd_q    <= '0;
+      free_wr_q    <= '0;
+      free_count_q <= slot_credit_t'(B_SLOTS);
+      free_avail_q <= 1'b1;
+    end else begin
+      if (send_fire) begin
+        free_ring_q[free_wr_q] <= send_idx;
+        free_wr_q              <= free_wr_q + slot_t'(1);
+      end
+      if (alloc_i) begin
+        free_rd_q <= free_rd_q + slot_t'(1);
+      end
+      free_count_q <= free_count_d;
+      free_avail_q <= free_count_d != '0;
+    end
+  end
 
   assign alloc_slot_o = bslot_t'(free_idx);
 
@@ -123,7 +140,7 @@ module agl_b_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credits_q   <= slot_credit_t'(B_SLOTS);
-      accept_ok_q <= 1'b0;
+      accept_ok_q <= 1'b1;
     end else begin
       credits_q   <= credits_d;
       accept_ok_q <= credits_d != '0;
@@ -148,9 +165,9 @@ module agl_b_slots
   slot_t     send_next;
   logic      send_next_valid;
 
-  assign send_req = head_q & cand_q;
+  assign send_req = head_q & complete_q;
 
-  agl_rr_arb #(
+  agl_b_pick #(
       .N(B_SLOTS)
   ) u_pick (
       .clk_i      (clk_i),
@@ -165,20 +182,29 @@ module agl_b_slots
   assign send_fire = send_valid && b_ready;
   assign send_oh   = send_fire ? send_gnt : '0;
 
+  // Slot fields selected by the one-hot grant as AND-OR trees
+  slot_vec_t id_column  [  ID_WIDTH];
+  slot_vec_t next_column[SLOT_WIDTH];
+
   always_comb begin
-    send_id         = '0;
-    send_error      = 1'b0;
-    send_next       = '0;
-    send_next_valid = 1'b0;
     for (int unsigned s = 0; s < B_SLOTS; s++) begin
-      if (send_gnt[s]) begin
-        send_id         = send_id | id_q[s];
-        send_error      = send_error | error_q[s];
-        send_next       = send_next | next_q[s];
-        send_next_valid = send_next_valid | next_valid_q[s];
+      for (int unsigned b = 0; b < ID_WIDTH; b++) begin
+        id_column[b][s] = id_q[s][b];
+      end
+      for (int unsigned b = 0; b < SLOT_WIDTH; b++) begin
+        next_column[b][s] = next_q[s][b];
       end
     end
+    for (int unsigned b = 0; b < ID_WIDTH; b++) begin
+      send_id[b] = |(send_gnt & id_column[b]);
+    end
+    for (int unsigned b = 0; b < SLOT_WIDTH; b++) begin
+      send_next[b] = |(send_gnt & next_column[b]);
+    end
   end
+
+  assign send_error      = |(send_gnt & error_q);
+  assign send_next_valid = |(send_gnt & next_valid_q);
 
   // ==========================================================================
   // B output buffer
@@ -248,16 +274,16 @@ module agl_b_slots
   // ==========================================================================
 
   slot_t     line_slot;
-  slot_t     ord_slot;
-  slot_t     rec_slot;
+  slot_t     order_slot;
+  slot_t     record_slot;
   slot_vec_t line_hit;
-  slot_vec_t ord_hit;
-  slot_vec_t rec_hit;
+  slot_vec_t order_hit;
+  slot_vec_t record_hit;
   slot_vec_t underflow;
 
-  assign line_slot = slot_t'(line_slot_i);
-  assign ord_slot  = slot_t'(bdone_ord_i.bslot);
-  assign rec_slot  = slot_t'(bdone_rec_i.bslot);
+  assign line_slot   = slot_t'(line_slot_i);
+  assign order_slot  = slot_t'(bdone_ord_i.bslot);
+  assign record_slot = slot_t'(bdone_rec_i.bslot);
 
   always_comb begin
     open_d       = open_q;
@@ -268,14 +294,14 @@ module agl_b_slots
 
     for (int unsigned s = 0; s < B_SLOTS; s++) begin
       line_hit[s] = line_valid_i && (line_slot == slot_t'(s));
-      ord_hit[s] = bdone_ord_valid_i && (ord_slot == slot_t'(s));
-      rec_hit[s] = bdone_rec_valid_i && (rec_slot == slot_t'(s));
-      count_d[s] = count_q[s] + count_t'(line_hit[s]) - count_t'(ord_hit[s]) - count_t'(rec_hit[s]);
+      order_hit[s] = bdone_ord_valid_i && (order_slot == slot_t'(s));
+      record_hit[s] = bdone_rec_valid_i && (record_slot == slot_t'(s));
+      count_d[s] = count_q[s] + count_t'(line_hit[s]) - count_t'(order_hit[s]) - count_t'(record_hit[s]);
       underflow[s] = ({1'b0, count_q[s]} + (COUNT_WIDTH + 1)'(line_hit[s])) <
-                     ((COUNT_WIDTH + 1)'(ord_hit[s]) + (COUNT_WIDTH + 1)'(rec_hit[s]));
+                     ((COUNT_WIDTH + 1)'(order_hit[s]) + (COUNT_WIDTH + 1)'(record_hit[s]));
       last_d[s] = last_q[s] || (line_hit[s] && line_last_i);
-      error_d[s]   = error_q[s] || (line_hit[s] && line_error_i) || (ord_hit[s] && bdone_ord_i.error) ||
-                     (rec_hit[s] && bdone_rec_i.error);
+      error_d[s]   = error_q[s] || (line_hit[s] && line_error_i) || (order_hit[s] && bdone_ord_i.error) ||
+                     (record_hit[s] && bdone_rec_i.error);
     end
 
     // Close the sent slot and hand the head to its successor
@@ -305,7 +331,7 @@ module agl_b_slots
     end
 
     for (int unsigned s = 0; s < B_SLOTS; s++) begin
-      cand_d[s] = open_d[s] && last_d[s] && (count_d[s] == '0);
+      complete_d[s] = open_d[s] && last_d[s] && (count_d[s] == '0);
     end
   end
 
@@ -315,7 +341,7 @@ module agl_b_slots
       head_q       <= '0;
       last_q       <= '0;
       error_q      <= '0;
-      cand_q       <= '0;
+      complete_q   <= '0;
       next_valid_q <= '0;
       for (int unsigned s = 0; s < B_SLOTS; s++) begin
         count_q[s] <= '0;
@@ -325,7 +351,7 @@ module agl_b_slots
       head_q       <= head_d;
       last_q       <= last_d;
       error_q      <= error_d;
-      cand_q       <= cand_d;
+      complete_q   <= complete_d;
       next_valid_q <= next_valid_d;
       for (int unsigned s = 0; s < B_SLOTS; s++) begin
         count_q[s] <= count_d[s];
@@ -350,14 +376,14 @@ module agl_b_slots
 
   `AGL_ASSERT(a_accept_ok, accept_i |-> accept_ok_q)
   `AGL_ASSERT(a_alloc_avail, alloc_i |-> alloc_avail_o)
-  `AGL_ASSERT(a_pool_avail, alloc_avail_o |-> !pool_empty)
-  `AGL_ASSERT(a_idle_pool, idle_o |-> pool_full)
+  `AGL_ASSERT(a_idle_pool, idle_o |-> (free_count_q == slot_credit_t'(B_SLOTS)))
+  `AGL_ASSERT(a_pool_credits, free_count_q >= credits_q)
   `AGL_ASSERT(a_credits_range, credits_q <= slot_credit_t'(B_SLOTS))
   `AGL_ASSERT(a_line_open, line_valid_i |-> open_q[line_slot])
-  `AGL_ASSERT(a_bdone_ord_open, bdone_ord_valid_i |-> open_q[ord_slot])
-  `AGL_ASSERT(a_bdone_rec_open, bdone_rec_valid_i |-> open_q[rec_slot])
+  `AGL_ASSERT(a_bdone_ord_open, bdone_ord_valid_i |-> open_q[order_slot])
+  `AGL_ASSERT(a_bdone_rec_open, bdone_rec_valid_i |-> open_q[record_slot])
   `AGL_ASSERT(a_count_underflow, underflow == '0)
-  `AGL_ASSERT(a_send_ready, send_fire |-> $onehot(send_oh & head_q & cand_q & open_q))
+  `AGL_ASSERT(a_send_ready, send_fire |-> $onehot(send_oh & head_q & complete_q & open_q))
   `AGL_ASSERT(a_alloc_closed, alloc_i |-> !open_q[free_idx])
   `AGL_ASSERT(a_promote_open,
               (send_fire && send_next_valid) |-> open_q[send_next] && !head_q[send_next])
