@@ -105,16 +105,16 @@ module agl_rd_arq
     accept_entry.epoch = contain_i.epoch;
   end
 
-  // Ready stays low in reset and in the cycle the reset is released
+  // Quiesce is registered with the reset release, so ready is a flop AND
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accept_open_q <= 1'b0;
     end else begin
-      accept_open_q <= 1'b1;
+      accept_open_q <= !ar_block_i;
     end
   end
 
-  assign s_axi_arready_o = skid_ready && accept_open_q && !ar_block_i;
+  assign s_axi_arready_o = skid_ready && accept_open_q;
   assign skid_in_valid   = s_axi_arvalid_i && s_axi_arready_o;
 
   agl_skid #(
