@@ -91,7 +91,6 @@ module agl_rd_arq
   logic      in_valid;
   logic      in_ready;
   ar_entry_t in_entry;
-  logic      accept_open_q;
 
   always_comb begin
     accept_entry       = '0;
@@ -105,16 +104,9 @@ module agl_rd_arq
     accept_entry.epoch = contain_i.epoch;
   end
 
-  // Quiesce is registered with the reset release, so ready is a flop AND
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      accept_open_q <= 1'b0;
-    end else begin
-      accept_open_q <= !ar_block_i;
-    end
-  end
-
-  assign s_axi_arready_o = skid_ready && accept_open_q;
+  // The synchronized reset gates ready, because the skid buffer reports
+  // ready while empty. AR is then accepted in the first cycle after reset.
+  assign s_axi_arready_o = skid_ready && rst_ni && !ar_block_i;
   assign skid_in_valid   = s_axi_arvalid_i && s_axi_arready_o;
 
   agl_skid #(
