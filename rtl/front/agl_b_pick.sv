@@ -48,14 +48,12 @@ module agl_b_pick #(
   assign gnt_prefix    = masked_prefix[N-1] ? masked_prefix : plain_prefix;
 
   // Index bits as OR trees over the positions that carry them
-  always_comb begin
-    for (int unsigned b = 0; b < IDX_WIDTH; b++) begin
-      vec_t column;
-      for (int unsigned i = 0; i < N; i++) begin
-        column[i] = ((i >> b) & 1) != 0;
-      end
-      gnt_idx_o[b] = |(gnt_o & column);
+  for (genvar bit_pos = 0; bit_pos < IDX_WIDTH; bit_pos++) begin : g_index
+    vec_t column;
+    for (genvar i = 0; i < N; i++) begin : g_column
+      assign column[i] = ((i >> bit_pos) & 1) != 0;
     end
+    assign gnt_idx_o[bit_pos] = |(gnt_o & column);
   end
 
   // Positions above the winner go first next time

@@ -186,21 +186,21 @@ module agl_b_slots
   slot_vec_t id_column  [  ID_WIDTH];
   slot_vec_t next_column[SLOT_WIDTH];
 
-  always_comb begin
-    for (int unsigned s = 0; s < B_SLOTS; s++) begin
-      for (int unsigned b = 0; b < ID_WIDTH; b++) begin
-        id_column[b][s] = id_q[s][b];
-      end
-      for (int unsigned b = 0; b < SLOT_WIDTH; b++) begin
-        next_column[b][s] = next_q[s][b];
-      end
+  for (genvar slot = 0; slot < B_SLOTS; slot++) begin : g_column
+    for (genvar bit_pos = 0; bit_pos < ID_WIDTH; bit_pos++) begin : g_id
+      assign id_column[bit_pos][slot] = id_q[slot][bit_pos];
     end
-    for (int unsigned b = 0; b < ID_WIDTH; b++) begin
-      send_id[b] = |(send_gnt & id_column[b]);
+    for (genvar bit_pos = 0; bit_pos < SLOT_WIDTH; bit_pos++) begin : g_next
+      assign next_column[bit_pos][slot] = next_q[slot][bit_pos];
     end
-    for (int unsigned b = 0; b < SLOT_WIDTH; b++) begin
-      send_next[b] = |(send_gnt & next_column[b]);
-    end
+  end
+
+  for (genvar bit_pos = 0; bit_pos < ID_WIDTH; bit_pos++) begin : g_send_id
+    assign send_id[bit_pos] = |(send_gnt & id_column[bit_pos]);
+  end
+
+  for (genvar bit_pos = 0; bit_pos < SLOT_WIDTH; bit_pos++) begin : g_send_next
+    assign send_next[bit_pos] = |(send_gnt & next_column[bit_pos]);
   end
 
   assign send_error      = |(send_gnt & error_q);
