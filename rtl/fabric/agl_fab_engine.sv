@@ -464,6 +464,11 @@ module agl_fab_engine
   `AGL_ASSERT(a_snp_fifo_room, snp_in_valid_q |-> !snp_fifo_full)
   `AGL_ASSERT(a_snp_held_bound, (32'(snp_fifo_count) + 32'(snp_in_valid_q)) <= RX_CREDITS)
   `AGL_ASSERT(a_one_reqw_source, !(wreq_fire && crd_return_fire))
+
+  `AGL_COVER(c_dato_reserve_with_return, dato_reserve_i && fab_dato_crd_i)
+  `AGL_COVER(c_snp_fifo_full, snp_fifo_full)
+  `AGL_COVER(c_crd_return_blocks_wreq, wreq_valid_i && crd_return_fire)
+  `AGL_COVER(c_rx_return_and_sink, fab_rspa_crd_o && rspa_valid_q)
   `AGL_ASSERT_KNOWN(a_wreq_known, wreq_valid_i, wreq_i)
   `AGL_ASSERT_KNOWN(a_rreq_known, rreq_valid_i, rreq_i)
   `AGL_ASSERT_KNOWN(a_snp_rsp_known, snp_rsp_valid_i, snp_rsp_i)

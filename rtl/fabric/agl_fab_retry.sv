@@ -197,53 +197,64 @@ module agl_fab_retry
   // A fresh (uncredited) send starts the tag over, so a retried tag that
   // its owner has abandoned is dropped here.
 
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-    logic sent;
-    logic fresh;
-    logic retry_hit;
-    logic end_hit;
-    logic reissue_hit;
-    age_t sent_age;
+  logic       [ENTRIES-1:0] sent;
+  logic       [ENTRIES-1:0] retried_d;
+  retry_cnt_t               count_d   [ENTRIES];
 
-    if (entry < LINE_RECORDS) begin : g_wr
-      assign sent     = wsent_valid_q && (wsent_rec_q[REC_BITS-1:0] == REC_BITS'(entry));
-      assign fresh    = sent && !wsent_credited_q;
-      assign sent_age = wsent_age_q;
-    end else begin : g_rd
-      assign sent = rsent_valid_q && (rsent_trk_q[TRK_BITS-1:0] == TRK_BITS'(entry - LINE_RECORDS));
-      assign fresh = sent && !rsent_credited_q;
-      assign sent_age = rsent_age_q;
-    end
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      logic fresh;
+      logic retry_hit;
+      logic end_hit;
+      logic reissue_hit;
 
-    assign retry_hit = retry_event && (rspa_entry == entry_t'(entry));
-    assign end_hit     = (rspa_end_event && (rspa_entry == entry_t'(entry)))
-                      || (rspc_valid_i && (rspc_entry == entry_t'(entry)))
-                      || (dati_valid_i && (dati_entry == entry_t'(entry)));
-    assign reissue_hit = reissue_fire && (tree_index == entry_t'(entry));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        retried_q[entry] <= 1'b0;
-        count_q[entry]   <= '0;
+      if (entry < LINE_RECORDS) begin
+        sent[entry] = wsent_valid_q && (wsent_rec_q[REC_BITS-1:0] == REC_BITS'(entry));
+        fresh       = sent[entry] && !wsent_credited_q;
       end else begin
-        if (fresh) begin
-          retried_q[entry] <= 1'b0;
-          count_q[entry]   <= '0;
-        end else if (retry_hit) begin
-          retried_q[entry] <= !limit_hit;
-          count_q[entry]   <= limit_hit ? '0 : retry_count_new;
-        end else if (end_hit) begin
-          count_q[entry] <= '0;
-        end else if (reissue_hit) begin
-          retried_q[entry] <= 1'b0;
-        end
+        sent[entry] = rsent_valid_q
+                   && (rsent_trk_q[TRK_BITS-1:0] == TRK_BITS'(entry - LINE_RECORDS));
+        fresh = sent[entry] && !rsent_credited_q;
+      end
+      retry_hit = retry_event && (rspa_entry == entry_t'(entry));
+      end_hit     = (rspa_end_event && (rspa_entry == entry_t'(entry)))
+                 || (rspc_valid_i && (rspc_entry == entry_t'(entry)))
+                 || (dati_valid_i && (dati_entry == entry_t'(entry)));
+      reissue_hit = reissue_fire && (tree_index == entry_t'(entry));
+
+      retried_d[entry] = retried_q[entry];
+      count_d[entry] = count_q[entry];
+      if (fresh) begin
+        retried_d[entry] = 1'b0;
+        count_d[entry]   = '0;
+      end else if (retry_hit) begin
+        retried_d[entry] = !limit_hit;
+        count_d[entry]   = limit_hit ? '0 : retry_count_new;
+      end else if (end_hit) begin
+        count_d[entry] = '0;
+      end else if (reissue_hit) begin
+        retried_d[entry] = 1'b0;
       end
     end
+  end
 
-    // Age is data, written on every send
-    always_ff @(posedge clk_i) begin
-      if (sent) begin
-        age_q[entry] <= sent_age;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retried_q <= '0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        count_q[entry] <= '0;
+      end
+    end else begin
+      retried_q <= retried_d;
+      count_q   <= count_d;
+    end
+  end
+
+  // Age is data, written on every send
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (sent[entry]) begin
+        age_q[entry] <= (entry < LINE_RECORDS) ? wsent_age_q : rsent_age_q;
       end
     end
   end
@@ -293,6 +304,13 @@ module agl_fab_retry
   `AGL_ASSERT(a_pending_nonneg, (reissue_fire || crd_return_fire) |-> (pending_q != '0))
   `AGL_ASSERT(a_winner_age, winner_live |-> (tree_age == age_q[tree_index]))
   `AGL_ASSERT(a_rspa_tag_range, rspa_valid_i |-> (32'(rspa_entry) < ENTRIES))
+
+  `AGL_COVER(c_reissue, reissue_fire)
+  `AGL_COVER(c_reissue_read, reissue_fire && (32'(tree_index) >= LINE_RECORDS))
+  `AGL_COVER(c_crd_return, crd_return_fire)
+  `AGL_COVER(c_limit, retry_event && limit_hit)
+  `AGL_COVER(c_grant_waits_for_tree, (pending_q != '0) && any_retried && !winner_live)
+  `AGL_COVER(c_two_grants_pending, pending_q > PENDING_WIDTH'(1))
 
   // The tag that leaves must map back to an entry that was retried
 `ifndef SYNTHESIS
