@@ -319,6 +319,8 @@ module agl_rd_engine
 
 `ifndef SYNTHESIS
   `AGL_ASSERT(a_step_has_tracker, line_step |-> trk_avail)
+  `AGL_ASSERT(a_rbuf_no_read_of_write, !(rbuf_we_o && rbuf_re_o && (rbuf_waddr_o == rbuf_raddr_o)))
+  `AGL_ASSERT(a_ar_blocked, ar_block_i |-> !s_axi_arready_o)
   `AGL_ASSERT(a_rest_covers_line, split_valid |-> (split_line_beats <= burst_rest_q))
   `AGL_ASSERT(a_line_beats_fit,
               split_valid |-> (split_line_beats != '0) && (split_line_beats <= beats_t'(256)))
