@@ -127,6 +127,8 @@ class Env:
         self.b_count = 0
         self.first_w = None
         self.first_ar = None
+        self.trace = os.environ.get("AGL_TRACE") == "1"
+        self.home.trace = self.trace
         for name in ("cocotb.agl_iocb_tb", "cocotb.apb_host", "cocotb.apb_host.apb"):
             logging.getLogger(name).setLevel(logging.WARNING)
 
@@ -203,10 +205,12 @@ class Env:
         ref = self.ref
         cycle = self.cycle
         if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
-            ref.accept_aw(int(dut.s_axi_awid.value), int(dut.s_axi_awaddr.value),
+            txn = ref.accept_aw(int(dut.s_axi_awid.value), int(dut.s_axi_awaddr.value),
                           int(dut.s_axi_awlen.value), int(dut.s_axi_awsize.value),
                           int(dut.s_axi_awburst.value), int(dut.s_axi_awlock.value),
                           int(dut.s_axi_awuser.value), cycle)
+            if self.trace:
+                self.log.info("cycle %d: AW %s", cycle, txn)
         if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
             if self.first_w is None:
                 self.first_w = cycle
@@ -215,9 +219,11 @@ class Env:
         if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
             if self.first_ar is None:
                 self.first_ar = cycle
-            ref.accept_ar(int(dut.s_axi_arid.value), int(dut.s_axi_araddr.value),
-                          int(dut.s_axi_arlen.value), int(dut.s_axi_arsize.value),
-                          int(dut.s_axi_arburst.value), cycle)
+            txn = ref.accept_ar(int(dut.s_axi_arid.value), int(dut.s_axi_araddr.value),
+                                int(dut.s_axi_arlen.value), int(dut.s_axi_arsize.value),
+                                int(dut.s_axi_arburst.value), cycle)
+            if self.trace:
+                self.log.info("cycle %d: AR %s", cycle, txn)
         if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
             self.b_count += 1
             ref.on_b(int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value), cycle)

@@ -38,6 +38,9 @@ TAG_READ_BIT = 1 << 8
 SNP_TAGS = 256
 BRIDGE_RX_CREDITS = 8
 
+# Sent in cycle t, seen by the bridge at t+1, returned by t+3, sampled here by t+4
+CREDIT_RETURN_BOUND = 4
+
 INBOUND = ("reqw", "reqr", "rsps", "dato")
 # SNP drives last, so a snoop can leave in the cycle of its grant
 OUTBOUND = ("rspa", "rspc", "dati", "snp")
@@ -173,6 +176,7 @@ class HomeNode:
                       "cancels": 0, "snoop_max": 0, "first_commit": None, "last_commit": None}
         self.commit_log = []
         self.commit_watch = {}
+        self.trace = False
         self.reset()
 
     def reset(self):
@@ -181,6 +185,8 @@ class HomeNode:
         self.owed = {lane: 0 for lane in INBOUND}
         self.given = {lane: 0 for lane in INBOUND}
         self.credits = {lane: 0 for lane in OUTBOUND}
+        self.returned = {lane: 0 for lane in OUTBOUND}
+        self.unreturned = {lane: deque() for lane in OUTBOUND}
         self.outbox = {lane: [] for lane in OUTBOUND}
         self.grant_queue = []
         self.snoops = {}
@@ -256,6 +262,14 @@ class HomeNode:
                 self.credits[lane] += 1
                 if self.credits[lane] > BRIDGE_RX_CREDITS:
                     self.fail(f"{lane} credits exceed the bridge's {BRIDGE_RX_CREDITS}")
+                self.returned[lane] += 1
+                if self.returned[lane] > BRIDGE_RX_CREDITS and self.unreturned[lane]:
+                    self.unreturned[lane].popleft()
+        # The bridge sinks RSP.A, RSP.C and DAT.I and returns each credit within two cycles
+        for lane in ("rspa", "rspc", "dati"):
+            waiting = self.unreturned[lane]
+            if waiting and self.now - waiting[0] > CREDIT_RETURN_BOUND:
+                self.fail(f"{lane} credit for the message sent in cycle {waiting[0]} not returned")
 
     def _sample_lane(self, lane, valid):
         if not int(valid.value):
@@ -292,6 +306,9 @@ class HomeNode:
                 "data": dut.dato_data.value.to_unsigned(),
             }
         msg["cycle"] = self.now
+        if self.trace:
+            shown = {key: (hex(value) if key != "data" else "...") for key, value in msg.items()}
+            self.log.info("home cycle %d: %s %s", self.now, lane, shown)
         if msg["src"] != self.node_id:
             self.fail(f"{lane} source {msg['src']:#x}, node strap is {self.node_id:#x}")
         return msg
@@ -497,8 +514,8 @@ class HomeNode:
             op, addr, tag = msg["op"], msg["addr"], msg["tag"]
             if op != REQ_READ:
                 self.fail(f"REQ.R opcode {op}")
-            if not tag & TAG_READ_BIT:
-                self.fail(f"READ for line 0x{addr:x} carries write tag {tag:#x}")
+            if not tag & TAG_READ_BIT or tag & 0x80:
+                self.fail(f"READ for line 0x{addr:x} carries tag {tag:#x}")
             if msg["credited"]:
                 self._spend_token("credited READ")
             elif self.rng.random() < self.cfg.retry_rate:
@@ -600,6 +617,7 @@ class HomeNode:
             if box and box[0][0] <= self.now and self.credits[lane] > 0:
                 _, _, msg, on_send = heapq.heappop(box)
                 self.credits[lane] -= 1
+                self.unreturned[lane].append(self.now)
                 self._put(lane, msg)
                 if on_send is not None:
                     on_send()
@@ -608,6 +626,8 @@ class HomeNode:
 
     def _put(self, lane, msg):
         dut = self.dut
+        if self.trace:
+            self.log.info("home cycle %d: send %s %s", self.now, lane, msg[:3])
         if lane == "snp":
             _, stag, addr = msg
             dut.snp_stag.value = stag

@@ -320,11 +320,10 @@ class RefModel:
         if rresp != RESP_OKAY:
             return self._error(f"cycle {cycle}: {txn} beat {beat} RRESP={rresp}, expected OKAY")
 
+        # RDATA carries the whole line holding the beat
         beat_addr = txn.beats[beat]
         line_addr = beat_addr // LINE_BYTES
-        lo, hi = beat_lanes(beat_addr, txn.size)
-        bits = mask_bits(lane_mask(lo, hi))
-        got = rdata & bits
+        got = rdata
         txn.values.append(got)
 
         # Oldest acceptable version of the line
@@ -342,7 +341,7 @@ class RefModel:
 
         versions = history.versions(line_addr)
         for pos in range(len(versions) - 1, floor - 1, -1):
-            if versions[pos] & bits == got:
+            if versions[pos] == got:
                 return txn
         self._error(f"cycle {cycle}: {txn} beat {beat} line 0x{line_addr:x} data matches no "
                     f"version at or after {floor} of {len(versions)}")

@@ -386,3 +386,39 @@ async def response_order_with_backpressure(dut):
     for event in reads:
         await event.wait()
     await env.finish()
+
+
+# ============================================================================
+# Registers
+# ============================================================================
+
+REG_ID = 0x000
+REG_STATUS = 0x00C
+REG_SCRATCH = 0x03C
+REG_UNMAPPED = 0xFF0
+ID_VALUE = 0x4147_4C01
+STATUS_LINK_UP = 4
+
+
+@cocotb.test()
+async def registers_id_scratch(dut):
+    env = await start(dut)
+    apb = env.apb
+    apb.return_int = True
+    value = await apb.read(REG_ID)
+    expect(value == ID_VALUE, f"ID reads 0x{value:08x}, expected 0x{ID_VALUE:08x}")
+
+    await apb.write(REG_SCRATCH, 0xA5A5_5A5A)
+    value = await apb.read(REG_SCRATCH)
+    expect(value == 0xA5A5_5A5A, f"SCRATCH reads 0x{value:08x} after a full write")
+    await apb.write(REG_SCRATCH, 0x1234_5678, strb=0b0101)
+    value = await apb.read(REG_SCRATCH)
+    expect(value == 0xA534_5A78, f"SCRATCH reads 0x{value:08x} after a strobed write")
+
+    # PSLVERR is checked by the APB host itself
+    await apb.read(REG_UNMAPPED, error_expected=True)
+
+    await env.wait_cycles(40)
+    value = await apb.read(REG_STATUS)
+    expect(value >> STATUS_LINK_UP & 1, f"STATUS 0x{value:08x} does not show the link up")
+    await env.finish()

@@ -55,6 +55,7 @@ DIRECTED = [
     "strict_never_passes",
     "exclusive_access_okay",
     "response_order_with_backpressure",
+    "registers_id_scratch",
 ]
 
 CASES = (
@@ -73,10 +74,32 @@ CASES = (
 KNOWN_ISSUES = {}
 
 
+def file_list(path):
+    """Every source named by a Verilator file list, nested lists included."""
+    files = [path]
+    for line in path.read_text().split():
+        word = line.replace("${AGL_ROOT}", str(ROOT))
+        if word.startswith("+incdir+"):
+            folder = Path(word[len("+incdir+"):])
+            files += sorted(folder.glob("*.svh"))
+        elif word.endswith(".f"):
+            files += file_list(Path(word))
+        elif word.endswith((".sv", ".svh", ".v")):
+            files.append(Path(word))
+    return files
+
+
 @functools.lru_cache(maxsize=None)
 def build(name):
     os.environ["AGL_ROOT"] = str(ROOT)
     runner = get_runner("verilator")
+    sources = file_list(ROOT / "rtl" / "agl_iocb.f") + [TB_DIR / "agl_iocb_tb.sv"]
+    binary = BUILD_DIR / name / "agl_iocb_tb"
+    stamp = BUILD_DIR / name / "sources.txt"
+    listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources)
+    listing += f"\nwaves {os.environ.get('WAVES', '0')}\n"
+    if binary.exists() and stamp.exists() and stamp.read_text() == listing:
+        return runner
     build_args = [
         "--assert",
         "--x-initial", "unique",
@@ -95,6 +118,7 @@ def build(name):
         timescale=("1ns", "1ps"),
         log_file=BUILD_DIR / f"{name}.build.log",
     )
+    stamp.write_text(listing)
     return runner
 
 
@@ -119,6 +143,7 @@ def run(module, testcase, build_name, seed):
                 "AGL_MERGE_EN": str(params["MERGE_EN"]),
                 "AGL_RELAXED_EN": str(params["RELAXED_EN"]),
                 "AGL_RESULTS_DIR": str(BUILD_DIR),
+                "AGL_TRACE": os.environ.get("AGL_TRACE", "0"),
             },
             build_dir=BUILD_DIR / build_name,
             test_dir=test_dir,
