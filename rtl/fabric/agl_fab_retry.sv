@@ -48,7 +48,6 @@ module agl_fab_retry
   localparam int unsigned REC_BITS = $clog2(LINE_RECORDS);
   localparam int unsigned TRK_BITS = $clog2(RD_TRACKERS);
   localparam int unsigned TREE_LATENCY = (ENTRY_WIDTH + LEVELS_PER_STAGE - 1) / LEVELS_PER_STAGE;
-  localparam int unsigned QUIET_WIDTH = $clog2(TREE_LATENCY + 1);
   localparam int unsigned PENDING_WIDTH = $clog2(ENTRIES + 1) + 1;
 
   typedef logic [ENTRY_WIDTH-1:0] entry_t;
@@ -141,15 +140,19 @@ module agl_fab_retry
   // ==========================================================================
   // Reissue select
   // ==========================================================================
-  // The tree result lags the retried set by TREE_LATENCY cycles. A reissue
-  // waits until the tree has seen every tag set so far, so a freshly
-  // retried older tag is never passed over. A winner already cleared since
-  // is skipped until the tree catches up.
+  // The tree result lags the retried set by TREE_LATENCY cycles. The ages of
+  // the tags retried in that window are kept aside, and the winner is used
+  // only when it is strictly older than each of them, so a freshly retried
+  // older tag is never passed over and a stream of younger retries cannot
+  // hold a reissue back. A winner cleared since the snapshot is skipped
+  // until the tree catches up.
 
   logic                     tree_valid;
   logic [  ENTRY_WIDTH-1:0] tree_index;
   age_t                     tree_age;
-  logic [  QUIET_WIDTH-1:0] quiet_q;
+  logic [ TREE_LATENCY-1:0] recent_valid_q;
+  age_t                     recent_age_q      [TREE_LATENCY];
+  logic                     older_than_recent;
   logic [PENDING_WIDTH-1:0] pending_q;
   logic                     any_retried;
   logic                     winner_live;
@@ -170,24 +173,35 @@ module agl_fab_retry
   );
 
   assign any_retried = |retried_q;
-  assign winner_live        = tree_valid && retried_q[tree_index]
-                           && (quiet_q == QUIET_WIDTH'(TREE_LATENCY));
+  always_comb begin
+    older_than_recent = 1'b1;
+    for (int unsigned slot = 0; slot < TREE_LATENCY; slot++) begin
+      if (recent_valid_q[slot] && !age_lt(tree_age, recent_age_q[slot])) begin
+        older_than_recent = 1'b0;
+      end
+    end
+  end
+
+  assign winner_live = tree_valid && retried_q[tree_index] && older_than_recent;
   assign reissue_fire = (pending_q != '0) && winner_live;
   assign crd_return_valid_o = (pending_q != '0) && !any_retried;
   assign crd_return_fire = crd_return_valid_o && crd_return_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quiet_q   <= QUIET_WIDTH'(TREE_LATENCY);
-      pending_q <= '0;
+      recent_valid_q <= '0;
+      pending_q      <= '0;
     end else begin
-      if (retry_set) begin
-        quiet_q <= '0;
-      end else if (quiet_q != QUIET_WIDTH'(TREE_LATENCY)) begin
-        quiet_q <= quiet_q + 1'b1;
-      end
+      recent_valid_q <= (recent_valid_q << 1) | TREE_LATENCY'(retry_set);
       pending_q <= pending_q + PENDING_WIDTH'(crd_grant_event)
                  - PENDING_WIDTH'(reissue_fire || crd_return_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    recent_age_q[0] <= age_q[rspa_entry];
+    for (int unsigned slot = 1; slot < TREE_LATENCY; slot++) begin
+      recent_age_q[slot] <= recent_age_q[slot-1];
     end
   end
 
