@@ -279,58 +279,43 @@ module agl_b_slots
   slot_vec_t line_hit;
   slot_vec_t order_hit;
   slot_vec_t record_hit;
+  slot_vec_t alloc_oh;
+  slot_vec_t promote_oh;
+  slot_vec_t link_tail_oh;
+  slot_vec_t link_head_oh;
   slot_vec_t underflow;
 
-  assign line_slot   = slot_t'(line_slot_i);
-  assign order_slot  = slot_t'(bdone_ord_i.bslot);
+  assign line_slot = slot_t'(line_slot_i);
+  assign order_slot = slot_t'(bdone_ord_i.bslot);
   assign record_slot = slot_t'(bdone_rec_i.bslot);
 
+  assign line_hit = line_valid_i ? slot_vec_t'(1) << line_slot : '0;
+  assign order_hit = bdone_ord_valid_i ? slot_vec_t'(1) << order_slot : '0;
+  assign record_hit = bdone_rec_valid_i ? slot_vec_t'(1) << record_slot : '0;
+  assign alloc_oh = alloc_i ? slot_vec_t'(1) << free_idx : '0;
+  assign promote_oh = (send_fire && send_next_valid) ? slot_vec_t'(1) << send_next : '0;
+  assign link_tail_oh = (link_valid_q && tail_live) ? slot_vec_t'(1) << tail : '0;
+  assign link_head_oh = (link_valid_q && !tail_live) ? slot_vec_t'(1) << link_slot_q : '0;
+
+  // A new slot clears every flag. The sent slot hands its head flag to its
+  // successor, and the slot taken last cycle is either linked behind its
+  // ID's tail or becomes the head itself.
+  assign open_d = (open_q & ~send_oh) | alloc_oh;
+  assign head_d = ((head_q & ~send_oh) | promote_oh | link_head_oh) & ~alloc_oh;
+  assign last_d = (last_q | (line_last_i ? line_hit : '0)) & ~alloc_oh;
+  assign error_d = (error_q | (line_error_i ? line_hit : '0) | (bdone_ord_i.error ? order_hit : '0) |
+                    (bdone_rec_i.error ? record_hit : '0)) & ~alloc_oh;
+  assign next_valid_d = (next_valid_q | link_tail_oh) & ~alloc_oh;
+
   always_comb begin
-    open_d       = open_q;
-    head_d       = head_q;
-    last_d       = last_q;
-    error_d      = error_q;
-    next_valid_d = next_valid_q;
-
     for (int unsigned s = 0; s < B_SLOTS; s++) begin
-      line_hit[s] = line_valid_i && (line_slot == slot_t'(s));
-      order_hit[s] = bdone_ord_valid_i && (order_slot == slot_t'(s));
-      record_hit[s] = bdone_rec_valid_i && (record_slot == slot_t'(s));
-      count_d[s] = count_q[s] + count_t'(line_hit[s]) - count_t'(order_hit[s]) - count_t'(record_hit[s]);
-      underflow[s] = ({1'b0, count_q[s]} + (COUNT_WIDTH + 1)'(line_hit[s])) <
-                     ((COUNT_WIDTH + 1)'(order_hit[s]) + (COUNT_WIDTH + 1)'(record_hit[s]));
-      last_d[s] = last_q[s] || (line_hit[s] && line_last_i);
-      error_d[s]   = error_q[s] || (line_hit[s] && line_error_i) || (order_hit[s] && bdone_ord_i.error) ||
-                     (record_hit[s] && bdone_rec_i.error);
-    end
-
-    // Close the sent slot and hand the head to its successor
-    open_d = open_d & ~send_oh;
-    head_d = head_d & ~send_oh;
-    if (send_fire && send_next_valid) begin
-      head_d[send_next] = 1'b1;
-    end
-
-    // Link the slot taken last cycle behind its ID's tail
-    if (link_valid_q) begin
-      if (tail_live) begin
-        next_valid_d[tail] = 1'b1;
+      if (alloc_oh[s]) begin
+        count_d[s] = '0;
       end else begin
-        head_d[link_slot_q] = 1'b1;
+        count_d[s] = count_q[s] + count_t'(line_hit[s]) - count_t'(order_hit[s]) - count_t'(record_hit[s]);
       end
-    end
-
-    // Open a new slot
-    if (alloc_i) begin
-      open_d[free_idx]       = 1'b1;
-      head_d[free_idx]       = 1'b0;
-      last_d[free_idx]       = 1'b0;
-      error_d[free_idx]      = 1'b0;
-      next_valid_d[free_idx] = 1'b0;
-      count_d[free_idx]      = '0;
-    end
-
-    for (int unsigned s = 0; s < B_SLOTS; s++) begin
+      underflow[s]  = ({1'b0, count_q[s]} + (COUNT_WIDTH + 1)'(line_hit[s])) <
+                      ((COUNT_WIDTH + 1)'(order_hit[s]) + (COUNT_WIDTH + 1)'(record_hit[s]));
       complete_d[s] = open_d[s] && last_d[s] && (count_d[s] == '0);
     end
   end
