@@ -1,0 +1,337 @@
+# ============================================================================
+# order_model.py : reference model of the write ordering engine
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+from unit_common import FULL_MASK, expect
+
+PIPE_DEPTH = 2  # S1 select to S3 retire
+
+
+@dataclass
+class Line:
+    index: int
+    trk: int
+    rec: int
+    bslot: int
+    addr: int
+    mask: int
+    strict: bool
+    last: bool
+    rejected: bool
+    seq: int
+    data: int
+    enter_cycle: int
+    granted: bool = False
+    grant_cycle: int = -1
+    grant_merging: bool = False
+    merging: bool = False
+    merge_cycle: int = -1
+    poison: bool = False
+    failed: bool = False
+    force_cycle: int = -1
+    drop_cycle: int = -1
+    select_cycle: int = -1
+    retire_cycle: int = -1
+    outcome: str = ""
+    events: list = field(default_factory=list)
+
+    @property
+    def empty(self):
+        return self.mask == 0 or self.rejected
+
+
+@dataclass
+class Window:
+    first: int
+    last: int = -1
+    cleared: bool = False
+
+    def covers(self, seq):
+        if seq < self.first:
+            return False
+        return not self.cleared or seq <= self.last
+
+
+@dataclass
+class Query:
+    cycle: int
+    trk: int
+    line: Line
+    eligible: bool
+    busy: bool
+
+
+class OrderModel:
+    """Legal behaviour of the ordering engine, checked event by event."""
+
+    def __init__(self, merge_en):
+        self.merge_en = merge_en
+        self.lines = []
+        self.live = {}
+        self.commit_seq = 0
+        self.window = None
+        self.windows = []
+        self.commit_trace = []
+        self.window_trace = []
+        self.credit_trace = []
+        self.bdone_expected = []
+        self.bdone_seen = []
+        self.queries = []
+        self.query_history = []
+        self.reserves = 0
+        self.datos = 0
+        self.commits = []
+
+    # ------------------------------------------------------------------
+    # Inputs
+    # ------------------------------------------------------------------
+
+    def enter(self, cycle, spec, trk, data):
+        expect(trk not in self.live, f"cycle {cycle}: tracker {trk} entered while still live")
+        line = Line(index=len(self.lines), trk=trk, enter_cycle=cycle, data=data, **spec)
+        self.lines.append(line)
+        self.live[trk] = line
+        return line
+
+    def grant(self, cycle, trk, merging):
+        line = self.live[trk]
+        line.events.append((cycle, "grant", int(merging)))
+        line.granted = True
+        line.grant_cycle = cycle
+        line.grant_merging = merging
+        line.merging = merging
+        if merging:
+            line.merge_cycle = -1
+
+    def merge_done(self, cycle, trk, poison):
+        line = self.live[trk]
+        line.events.append((cycle, "merge_done"))
+        line.merging = False
+        line.merge_cycle = cycle
+        line.poison = poison
+
+    def fail(self, cycle, trk):
+        self.live[trk].failed = True
+        self.live[trk].events.append((cycle, "fail"))
+
+    def clear(self, cycle, strict_seq):
+        if self.window is not None and not self.window.cleared:
+            self.window.cleared = True
+            self.window.last = strict_seq
+            self.window.clear_cycle = cycle
+
+    # ------------------------------------------------------------------
+    # Queries
+    # ------------------------------------------------------------------
+
+    def query(self, cycle, trk, eligible, busy):
+        expect(not (eligible and busy), f"cycle {cycle}: query of tracker {trk} is both eligible and busy")
+        self.queries.append(Query(cycle, trk, self.live[trk], eligible, busy))
+        self.query_history.append((cycle, trk, eligible, busy))
+
+    def force(self, cycle, trk):
+        self.live[trk].force_cycle = cycle
+        self.live[trk].events.append((cycle, "force"))
+
+    def drop(self, cycle, trk):
+        line = self.live[trk]
+        line.granted = False
+        line.drop_cycle = cycle
+        line.events.append((cycle, "drop"))
+
+    def check_queries(self, now):
+        """Queries are judged once every select up to their cycle is known."""
+        waiting = []
+        for query in self.queries:
+            if now < query.cycle + PIPE_DEPTH and query.line.retire_cycle < 0:
+                waiting.append(query)
+                continue
+            self.judge_query(query)
+        self.queries = waiting
+
+    def judge_query(self, query):
+        line, cycle = query.line, query.cycle
+        selected = line.select_cycle
+        expect(selected != cycle, f"cycle {cycle}: tracker {line.trk} was selected in its own query cycle")
+        if 0 <= selected < cycle:
+            expect(query.busy and not query.eligible,
+                   f"cycle {cycle}: tracker {line.trk} selected at {selected} must answer busy, "
+                   f"saw eligible={query.eligible} busy={query.busy}")
+            return
+        granted = line.grant_cycle >= 0 and line.grant_cycle < cycle and line.drop_cycle < line.grant_cycle
+        merged = not line.grant_merging or 0 <= line.merge_cycle < cycle
+        head = all(0 <= older.select_cycle < cycle for older in self.lines[:line.index])
+        eligible = granted and merged and not line.failed and (not line.strict or head)
+        expect(not query.busy, f"cycle {cycle}: tracker {line.trk} ({self.describe(line)}) not selected before "
+               f"the query but answered busy; selected at {selected}, retired at {line.retire_cycle}, granted at "
+               f"{line.grant_cycle}, forced at {line.force_cycle}, dropped at {line.drop_cycle}, queries "
+               f"{[q for q in self.query_history if cycle - 20 <= q[0] <= cycle]}")
+        expect(query.eligible == eligible,
+               f"cycle {cycle}: tracker {line.trk} eligible expected {eligible} saw {query.eligible} "
+               f"(granted={granted} merged={merged} head={head} strict={line.strict})")
+
+    # ------------------------------------------------------------------
+    # Outputs
+    # ------------------------------------------------------------------
+
+    def reserve(self, cycle, credit):
+        expect(credit, f"cycle {cycle}: DAT.O credit reserved while dato_credit_i was low")
+        self.reserves += 1
+
+    def retire(self, cycle, event, dato):
+        trk = event["trk"]
+        expect(trk in self.live, f"cycle {cycle}: retire of tracker {trk}, which holds no line")
+        line = self.live.pop(trk)
+        line.retire_cycle = cycle
+        line.select_cycle = cycle - PIPE_DEPTH
+        older = self.lines[:line.index]
+        in_order = all(other.retire_cycle >= 0 for other in older)
+        expect(event["rec"] == line.rec, f"cycle {cycle}: tracker {trk} retired with record "
+               f"{event['rec']}, expected {line.rec}")
+
+        contained = line.strict and self.window is not None and self.window.covers(line.seq)
+        no_traffic = line.empty or line.failed or contained
+        if no_traffic:
+            expect(event["no_traffic"], f"cycle {cycle}: tracker {trk} (seq {line.seq}) should retire "
+                   f"without traffic (empty={line.empty} failed={line.failed} contained={contained})")
+            expect(dato is None, f"cycle {cycle}: DAT.O beat for a line retiring without traffic")
+            if not in_order:
+                expect(False, f"cycle {cycle}: tracker {trk} ({self.describe(line)}) retired without traffic "
+                       f"ahead of an older line ({self.describe(self.oldest_live(line))})")
+            if not line.rejected or line.failed or contained:
+                expect(event["failed"] == (line.failed or contained),
+                       f"cycle {cycle}: tracker {trk} failed flag {event['failed']}, "
+                       f"expected {line.failed or contained}")
+            expect(not event["forced"], f"cycle {cycle}: tracker {trk} retired without traffic marked forced")
+            error = line.rejected or line.failed or contained
+            self.bdone_expected.append((cycle, line.bslot, int(error), trk))
+            line.outcome = "failed" if (line.failed or contained) else "empty"
+            if line.failed and self.window is None:
+                first = line.seq if line.strict else self.commit_seq + 1
+                self.window = Window(first)
+                self.window.open_cycle = cycle
+                self.windows.append(self.window)
+        else:
+            expect(not event["no_traffic"] and not event["failed"],
+                   f"cycle {cycle}: tracker {trk} (seq {line.seq}) should commit, saw no_traffic="
+                   f"{event['no_traffic']} failed={event['failed']}")
+            expect(dato is not None, f"cycle {cycle}: commit of tracker {trk} without a DAT.O beat")
+            expect(line.granted and 0 <= line.grant_cycle <= line.select_cycle,
+                   f"cycle {cycle}: tracker {trk} committed without a grant before its select")
+            expect(not line.merging and line.merge_cycle <= line.select_cycle,
+                   f"cycle {cycle}: tracker {trk} committed before its merge finished")
+            if line.strict:
+                expect(in_order, f"cycle {cycle}: strict tracker {trk} (seq {line.seq}) passed an older line")
+            if line.force_cycle >= 0:
+                expect(event["forced"], f"cycle {cycle}: forced tracker {trk} retired without the forced flag")
+                expect(line.force_cycle < line.select_cycle,
+                       f"cycle {cycle}: forced tracker {trk} selected before its force")
+                passed = [other for other in self.commits
+                          if line.force_cycle < other.select_cycle < line.select_cycle
+                          and not 0 <= other.force_cycle < other.select_cycle]
+                if passed:
+                    other = passed[0]
+                    expect(False, f"cycle {cycle}: tracker {other.trk} ({self.describe(other)}) selected at "
+                           f"{other.select_cycle} went ahead of tracker {trk} ({self.describe(line)}) forced at "
+                           f"{line.force_cycle} and selected at {line.select_cycle}; queries between: "
+                           f"{[q for q in self.query_history if line.force_cycle <= q[0] <= line.select_cycle]}")
+                stalls = sum(1 for c, credit in self.credit_trace
+                             if line.force_cycle < c < line.select_cycle and not credit)
+                forced = sum(1 for other in self.commits
+                             if line.force_cycle < other.select_cycle < line.select_cycle)
+                expect(line.select_cycle - line.force_cycle <= 1 + stalls + forced,
+                       f"cycle {cycle}: forced tracker {trk} waited {line.select_cycle - line.force_cycle} "
+                       f"cycles for select with {stalls} credit stalls and {forced} other forced commits")
+            else:
+                expect(not event["forced"], f"cycle {cycle}: tracker {trk} marked forced without a force")
+            self.check_dato(cycle, line, dato)
+            self.commits.append(line)
+            line.outcome = "committed"
+
+        if line.strict and line.last:
+            self.commit_seq = line.seq
+
+    def oldest_live(self, line):
+        return next(other for other in self.lines[:line.index] if other.retire_cycle < 0)
+
+    @staticmethod
+    def describe(line):
+        kind = "strict" if line.strict else "relaxed"
+        return (f"{kind} seq {line.seq} mask {line.mask:#x} rejected {int(line.rejected)} "
+                f"failed {int(line.failed)} granted {int(line.granted)} tracker {line.trk} entered "
+                f"{line.enter_cycle} events {line.events}")
+
+    def check_dato(self, cycle, line, dato):
+        mask = FULL_MASK if self.merge_en else line.mask
+        expect(dato["tag"] == line.rec, f"cycle {cycle}: DAT.O tag {dato['tag']:#x}, expected record {line.rec}")
+        expect(dato["addr"] == line.addr, f"cycle {cycle}: DAT.O address {dato['addr']:#x}, "
+               f"expected {line.addr:#x}")
+        expect(dato["mask"] == mask, f"cycle {cycle}: DAT.O mask {dato['mask']:#018x}, expected {mask:#018x}")
+        expect(dato["data"] == line.data, f"cycle {cycle}: DAT.O data differs from tracker {line.trk}'s line")
+        expect(dato["poison"] == int(line.poison), f"cycle {cycle}: DAT.O poison {dato['poison']}, "
+               f"expected {int(line.poison)}")
+
+    def dato_beat(self, cycle):
+        self.datos += 1
+        expect(self.datos <= self.reserves, f"cycle {cycle}: DAT.O beat without a reserved credit")
+
+    def bdone(self, cycle, bslot, error):
+        self.bdone_seen.append((cycle, bslot, error))
+
+    # ------------------------------------------------------------------
+    # Traces
+    # ------------------------------------------------------------------
+
+    def trace(self, cycle, commit_seq, contain, credit):
+        if self.window is not None and self.window.cleared and self.commit_seq >= self.window.last:
+            self.window = None
+        self.commit_trace.append((self.commit_seq, commit_seq))
+        state = None
+        if self.window is not None:
+            state = (self.window.first, self.window.cleared, self.window.last)
+        self.window_trace.append((state, contain))
+        self.credit_trace.append((cycle, credit))
+
+    def check_end(self, slack=2):
+        """Checks that need the cycles after an event, run once at the end."""
+        for cycle, (_, seen) in enumerate(self.commit_trace):
+            low, high = max(0, cycle - 1), min(len(self.commit_trace) - 1, cycle + slack)
+            allowed = {self.commit_trace[c][0] for c in range(low, high + 1)}
+            expect(seen in allowed, f"cycle {cycle}: commit_seq {seen}, model allows {sorted(allowed)}")
+
+        for cycle, (_, contain) in enumerate(self.window_trace):
+            low, high = max(0, cycle - 1), min(len(self.window_trace) - 1, cycle + slack)
+            states = [self.window_trace[c][0] for c in range(low, high + 1)]
+            expect(any(self.window_matches(state, contain) for state in states),
+                   f"cycle {cycle}: containment {contain}, model {states}")
+
+        for cycle in range(1, len(self.window_trace)):
+            if self.window_trace[cycle][1]["epoch"] != self.window_trace[cycle - 1][1]["epoch"]:
+                events = [getattr(w, name) for w in self.windows
+                          for name in ("open_cycle", "clear_cycle") if hasattr(w, name)]
+                expect(any(abs(cycle - event) <= slack + 1 for event in events),
+                       f"cycle {cycle}: containment epoch changed with no open or clear near it")
+
+        expect(len(self.bdone_seen) == len(self.bdone_expected),
+               f"{len(self.bdone_seen)} bdone events, expected {len(self.bdone_expected)}")
+        for (cycle, bslot, error, trk), (seen_cycle, seen_bslot, seen_error) in zip(self.bdone_expected,
+                                                                                 self.bdone_seen):
+            expect((bslot, error) == (seen_bslot, seen_error),
+                   f"cycle {seen_cycle}: bdone slot {seen_bslot} error {seen_error}, expected slot {bslot} "
+                   f"error {error} (tracker {trk} retired at {cycle})")
+            expect(abs(seen_cycle - cycle) <= slack, f"cycle {seen_cycle}: bdone {abs(seen_cycle - cycle)} "
+                   f"cycles away from its retirement at {cycle}")
+        expect(self.reserves == self.datos, f"{self.reserves} credits reserved for {self.datos} DAT.O beats")
+        expect(not self.live, f"trackers {sorted(self.live)} never retired")
+
+    @staticmethod
+    def window_matches(state, contain):
+        if state is None:
+            return not contain["open"]
+        first, cleared, last = state
+        if not cleared:
+            return contain["open"] and contain["first"] == first
+        return (not contain["open"] and contain["closed"] and contain["first"] == first
+                and contain["last"] == last)

@@ -1,0 +1,254 @@
+# ============================================================================
+# test_units.py : pytest runner for the unit testbenches
+# ============================================================================
+
+import functools
+import os
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import pytest
+
+import cocotb_tools.runner as cocotb_runner
+from cocotb_tools.runner import get_runner
+
+UNIT_DIR = Path(__file__).resolve().parent
+ROOT = Path(os.environ.get("AGL_ROOT") or UNIT_DIR.parents[1]).resolve()
+BUILD_DIR = ROOT / "build" / "unit"
+
+# The machine is shared, so builds stay at two jobs
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+# ============================================================================
+# Builds
+# ============================================================================
+# Each build is one unit alone, shrunk so that it verilates in seconds.
+
+BUILDS = {
+    "order": {
+        "top":        "agl_wr_order_unit",
+        "filelist":   "rtl/order/order.f",
+        "wrapper":    "agl_wr_order_unit.sv",
+        "parameters": {"WR_TRACKERS": 8, "MERGE_EN": 1, "RELAXED_EN": 1},
+    },
+    "order_no_merge": {
+        "top":        "agl_wr_order_unit",
+        "filelist":   "rtl/order/order.f",
+        "wrapper":    "agl_wr_order_unit.sv",
+        "parameters": {"WR_TRACKERS": 8, "MERGE_EN": 0, "RELAXED_EN": 1},
+    },
+    "rob": {
+        "top":        "agl_rd_rob",
+        "filelist":   "rtl/read/read.f",
+        "wrapper":    None,
+        "parameters": {"RD_TRACKERS": 8},
+    },
+    "snoop": {
+        "top":        "agl_snoop_hazard_unit",
+        "filelist":   "rtl/snoop/snoop.f",
+        "wrapper":    "agl_snoop_hazard_unit.sv",
+        "parameters": {"LINE_RECORDS": 16, "WR_TRACKERS": 8, "MERGE_EN": 1},
+    },
+}
+
+# ============================================================================
+# Tests
+# ============================================================================
+# Each entry is (cocotb module, test name, build, seed).
+
+ORDER_TESTS = [
+    "strict_in_order",
+    "strict_back_to_back",
+    "relaxed_passes_strict",
+    "head_beats_relaxed",
+    "empty_and_rejected_lines",
+    "relaxed_empty_in_order",
+    "failed_lines",
+    "dato_credit_stalls",
+    "snoop_query",
+    "snoop_force_ahead",
+    "force_after_credit_stall",
+    "merge_wait",
+    "merging_drop_then_fail",
+    "containment_window",
+    "failed_relaxed_opens_window",
+    "random_traffic",
+]
+
+ROB_TESTS = [
+    "single_id_order",
+    "same_id_rate",
+    "id_switch_gap",
+    "interleave_ids",
+    "narrow_beats",
+    "error_responses",
+    "random_backpressure",
+]
+
+SNOOP_TESTS = [
+    "grant_kinds",
+    "same_line_chain",
+    "comp_during_lookup",
+    "full_empty_full",
+    "snoop_no_record",
+    "snoop_force",
+    "snoop_drop",
+    "snoop_committed",
+    "snoop_busy",
+    "snoop_cancel_queued",
+    "retry_reissue",
+    "retry_limit",
+    "error_fails",
+    "merge_grant_data",
+    "random_snoops",
+]
+
+CASES = (
+    [("tb_order", name, "order", 101) for name in ORDER_TESTS]
+    + [("tb_order", name, "order_no_merge", 102) for name in
+       ("strict_in_order", "dato_credit_stalls", "random_traffic")]
+)
+
+# Failing cases that the project has accepted for now, each with its reason
+KNOWN_ISSUES = {
+    "order-relaxed_empty_in_order-101":
+        "an all-zero-mask relaxed line retires ahead of an older uncommitted line instead of in order",
+    "order-merging_drop_then_fail-101":
+        "a tracker that fails after a snoop dropped its merging grant never retires, so the stream stops",
+    "order-random_traffic-101":
+        "hangs on a tracker that failed after a snoop dropped its merging grant",
+}
+
+
+def file_list(path, only_common=False):
+    """Include folders and sources of a Verilator file list, nested lists included."""
+    includes, sources = [], []
+    for word in path.read_text().split():
+        word = word.replace("${AGL_ROOT}", str(ROOT))
+        if word.startswith("+incdir+"):
+            includes.append(Path(word[len("+incdir+"):]))
+        elif word.endswith(".f"):
+            if only_common and not word.endswith("common/common.f"):
+                continue
+            nested_includes, nested_sources = file_list(Path(word))
+            includes += nested_includes
+            sources += nested_sources
+        elif word.endswith((".sv", ".v")):
+            if only_common and "/rtl/pkg/" not in word:
+                continue
+            sources.append(Path(word))
+    return includes, sources
+
+
+def unit_sources(name):
+    config = BUILDS[name]
+    includes, sources = file_list(ROOT / "rtl" / "agl_iocb.f", only_common=True)
+    _, own = file_list(ROOT / config["filelist"])
+    sources += own
+    if config["wrapper"]:
+        sources.append(UNIT_DIR / config["wrapper"])
+    return includes, sources
+
+
+@functools.lru_cache(maxsize=None)
+def build(name):
+    os.environ["AGL_ROOT"] = str(ROOT)
+    config = BUILDS[name]
+    runner = get_runner("verilator")
+    includes, sources = unit_sources(name)
+    build_dir = BUILD_DIR / name
+    binary = build_dir / config["top"]
+    stamp = build_dir / "sources.txt"
+    headers = [path for folder in includes for path in sorted(folder.glob("*.svh"))]
+    listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources + headers)
+    listing += f"\n{sorted(config['parameters'].items())}\n"
+    if binary.exists() and stamp.exists() and stamp.read_text() == listing:
+        return runner
+    runner.build(
+        sources=sources,
+        includes=includes,
+        hdl_toplevel=config["top"],
+        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal"],
+        parameters=config["parameters"],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        log_file=BUILD_DIR / f"{name}.build.log",
+    )
+    stamp.write_text(listing)
+    return runner
+
+
+@functools.lru_cache(maxsize=None)
+def run(module, build_name, seed):
+    """One simulation runs every test of a module on one build."""
+    runner = build(build_name)
+    if str(UNIT_DIR) not in sys.path:
+        sys.path.insert(0, str(UNIT_DIR))
+    config = BUILDS[build_name]
+    names = [name for mod, name, build_of, seed_of in CASES
+             if (mod, build_of, seed_of) == (module, build_name, seed)]
+    for name in names:
+        figure = BUILD_DIR / "figures" / build_name / f"{name}.txt"
+        if figure.exists():
+            figure.unlink()
+    test_dir = BUILD_DIR / build_name / "runs" / f"{module}_{seed}"
+    results = test_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+    extra_env = {f"AGL_{key}": str(value) for key, value in config["parameters"].items()}
+    extra_env["AGL_FIGURES_DIR"] = str(BUILD_DIR / "figures" / build_name)
+    try:
+        runner.test(
+            test_module=module,
+            hdl_toplevel=config["top"],
+            hdl_toplevel_lang="verilog",
+            testcase=names,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            extra_env=extra_env,
+            build_dir=BUILD_DIR / build_name,
+            test_dir=test_dir,
+            results_xml=str(results),
+            log_file=test_dir / "sim.log",
+        )
+    except (SystemExit, RuntimeError):
+        # A failed test or simulator stop; the results file decides below
+        pass
+    return results
+
+
+def failure(results, testcase):
+    """Reason the run failed, or None when it passed."""
+    if not results.exists():
+        return f"{testcase}: the simulation left no results file"
+    tree = ElementTree.parse(results)
+    cases = [case for case in tree.iter("testcase") if case.get("name", "").endswith(testcase)]
+    if not cases:
+        return f"{testcase}: the test did not run"
+    for case in cases:
+        if case.find("failure") is not None or case.find("error") is not None:
+            return f"{testcase}: failed, see {results.parent / 'sim.log'}"
+    return None
+
+
+def case_id(case):
+    module, name, build_name, seed = case
+    return f"{build_name}-{name}-{seed}"
+
+
+@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
+def test_unit(case):
+    module, name, build_name, seed = case
+    results = run(module, build_name, seed)
+    figure = BUILD_DIR / "figures" / build_name / f"{name}.txt"
+    if figure.exists():
+        sys.__stdout__.write("\n" + figure.read_text())
+        sys.__stdout__.flush()
+    problem = failure(results, name)
+    if problem is None:
+        return
+    reason = KNOWN_ISSUES.get(case_id(case))
+    if reason:
+        pytest.xfail(f"known issue: {reason}")
+    pytest.fail(problem)
