@@ -39,9 +39,9 @@ BUILDS = {
         "parameters": {"WR_TRACKERS": 8, "MERGE_EN": 0, "RELAXED_EN": 1},
     },
     "rob": {
-        "top":        "agl_rd_rob",
+        "top":        "agl_rd_rob_unit",
         "filelist":   "rtl/read/read.f",
-        "wrapper":    None,
+        "wrapper":    "agl_rd_rob_unit.sv",
         "parameters": {"RD_TRACKERS": 8},
     },
     "snoop": {
@@ -108,6 +108,7 @@ CASES = (
     [("tb_order", name, "order", 101) for name in ORDER_TESTS]
     + [("tb_order", name, "order_no_merge", 102) for name in
        ("strict_in_order", "dato_credit_stalls", "random_traffic")]
+    + [("tb_rob", name, "rob", 201) for name in ROB_TESTS]
 )
 
 # Failing cases that the project has accepted for now, each with its reason
@@ -165,11 +166,15 @@ def build(name):
     listing += f"\n{sorted(config['parameters'].items())}\n"
     if binary.exists() and stamp.exists() and stamp.read_text() == listing:
         return runner
+    # A unit may use a helper module listed in another unit's file list, so
+    # every RTL folder is a library path and only what is used gets compiled
+    library = [arg for folder in sorted((ROOT / "rtl").iterdir()) if folder.is_dir()
+               for arg in ("-y", str(folder))]
     runner.build(
         sources=sources,
         includes=includes,
         hdl_toplevel=config["top"],
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal"],
+        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal"] + library,
         parameters=config["parameters"],
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
