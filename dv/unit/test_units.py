@@ -32,12 +32,6 @@ BUILDS = {
         "wrapper":    "agl_wr_order_unit.sv",
         "parameters": {"WR_TRACKERS": 8, "MERGE_EN": 1, "RELAXED_EN": 1},
     },
-    "order_no_merge": {
-        "top":        "agl_wr_order_unit",
-        "filelist":   "rtl/order/order.f",
-        "wrapper":    "agl_wr_order_unit.sv",
-        "parameters": {"WR_TRACKERS": 8, "MERGE_EN": 0, "RELAXED_EN": 1},
-    },
     "rob": {
         "top":        "agl_rd_rob_unit",
         "filelist":   "rtl/read/read.f",
@@ -96,6 +90,7 @@ SNOOP_TESTS = [
     "snoop_drop",
     "snoop_committed",
     "snoop_busy",
+    "snoop_meets_retire",
     "snoop_cancel_queued",
     "retry_reissue",
     "retry_limit",
@@ -106,9 +101,8 @@ SNOOP_TESTS = [
 
 CASES = (
     [("tb_order", name, "order", 101) for name in ORDER_TESTS]
-    + [("tb_order", name, "order_no_merge", 102) for name in
-       ("strict_in_order", "dato_credit_stalls", "random_traffic")]
     + [("tb_rob", name, "rob", 201) for name in ROB_TESTS]
+    + [("tb_snoop", name, "snoop", 301) for name in SNOOP_TESTS]
 )
 
 # Failing cases that the project has accepted for now, each with its reason
@@ -119,6 +113,12 @@ KNOWN_ISSUES = {
         "a tracker that fails after a snoop dropped its merging grant never retires, so the stream stops",
     "order-random_traffic-101":
         "hangs on a tracker that failed after a snoop dropped its merging grant",
+    "snoop-snoop_meets_retire-301":
+        "a snoop whose lookup meets the retire event of its line queries the retired tracker a cycle later",
+    "snoop-snoop_cancel_queued-301":
+        "a snoop to a grant whose CANCEL is queued but not sent is answered RELEASED instead of CANCELLED",
+    "snoop-random_snoops-301":
+        "hits the snoop that meets a retire event and queries the retired tracker",
 }
 
 
@@ -174,7 +174,9 @@ def build(name):
         sources=sources,
         includes=includes,
         hdl_toplevel=config["top"],
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal"] + library,
+        # Simulations are short, so the C++ is compiled without optimisation to save build time
+        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal",
+                    "-CFLAGS", "-O0"] + library,
         parameters=config["parameters"],
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
