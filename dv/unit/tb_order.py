@@ -741,7 +741,8 @@ async def containment_window(dut):
     await bench.run(3)
     expect(signal_int(dut.contain_closed_o) == 1 and signal_int(dut.contain_open_o) == 0,
            "the clear did not close the window")
-    expect(signal_int(dut.contain_last_o) == bench.strict_seq, "window last is not the strict sequence at the clear")
+    expect(signal_int(dut.contain_last_o) == bench.strict_seq,
+           "window last is not the strict sequence at the clear")
     after = bench.write(lines=2)
     await bench.finish()
     expect(all(bench.line_of(spec).outcome == "failed" for spec in inside + late),

@@ -6,8 +6,9 @@ from collections import deque
 
 import cocotb
 
-from snoop_model import (CANCEL, CANCELLED, ERR_FABRIC, ERR_POISON, ERR_RETRY_LIMIT, GRANT_FULL, GRANT_PART,
-                         RELEASED, RSPA_ERROR, RSPA_GRANT, RSPA_RETRY, Record, SnoopModel)
+from snoop_model import (CANCEL, CANCELLED, ERR_FABRIC, ERR_POISON, ERR_RETRY_LIMIT, ERR_TIMEOUT,
+                         GRANT_FULL, GRANT_PART, RELEASED, RSPA_ERROR, RSPA_GRANT, RSPA_RETRY, Record,
+                         SnoopModel)
 from unit_common import FULL_MASK, CycleBench, expect, signal_int, test_rng, write_figure
 
 INPUTS = {
@@ -57,6 +58,8 @@ class SnoopBench(CycleBench):
         self.retires = []
         self.hold = False
         self.pipe = PIPE
+        self.tick_period = 0
+        self.ticks = []
 
         # home and fabric engine
         self.responses = []
@@ -71,6 +74,7 @@ class SnoopBench(CycleBench):
         self.snoop_queue = deque()
         self.stag = 0
         self.retries = {}
+        self.late = []
         self.log = []
 
     async def start(self):
@@ -180,6 +184,10 @@ class SnoopBench(CycleBench):
         else:
             dut.snp_valid_i.value = 0
         dut.snp_rsp_ready_i.value = 1
+        tick = self.tick_period > 0 and now % self.tick_period == 0
+        dut.timeout_tick_i.value = int(tick)
+        if tick:
+            self.ticks.append(now)
         ready = int(self.wreq_ready(now))
         dut.wreq_ready_i.value = ready
 
@@ -205,7 +213,8 @@ class SnoopBench(CycleBench):
             trk = signal_int(dut.snp_query_trk_o)
             entry = self.by_trk.get(trk)
             expect(entry is not None, f"cycle {now}: snoop query for tracker {trk}, which holds no line; "
-                   f"log {self.log[-10:]}, retires {[(c, e.record.rec, e.record.trk, e.failed) for c, e in self.retires[-4:]]}")
+                   f"log {self.log[-10:]}, retires "
+                   f"{[(c, e.record.rec, e.record.trk, e.failed) for c, e in self.retires[-4:]]}")
             head = self.head()
             busy = entry.selected >= 0 and not entry.retired
             eligible = (entry.granted and not entry.merging and not busy and entry is head
@@ -338,6 +347,8 @@ class SnoopBench(CycleBench):
                 entry.merge_due = now + 3
         if out["fail_valid_o"]:
             model.event(now, "fail", out["fail_trk_o"])
+            if out["fail_trk_o"] in self.by_trk:
+                self.by_trk[out["fail_trk_o"]].failed = True
         if out["bdone_valid_o"]:
             model.event(now, "bdone", (out["bdone_bslot_o"], out["bdone_error_o"]))
         if out["err_valid_o"]:
@@ -361,6 +372,11 @@ class SnoopBench(CycleBench):
         _, kind, record, extra = item
         model = self.model
         self.log.append((now, "deliver", kind, record.rec))
+        if kind in ("grant", "grant_data") and record.state == "orphan":
+            # a late grant for a timed-out request goes straight back as CANCEL
+            record.cancel_expected = True
+            record.granted = True
+            return
         if kind in ("grant", "grant_data"):
             record.granted = True
             record.state = "granted"
@@ -387,6 +403,8 @@ class SnoopBench(CycleBench):
             data = self.merge_en and record.kind == GRANT_PART
             self.respond(self.rng.randint(*self.grant_delay), "grant_data" if data else "grant", record,
                          poison=data and self.grant_poison(record))
+        elif action == "late":
+            self.late.append(record)
         elif action in ("retry", "error"):
             self.respond(self.rng.randint(*self.grant_delay), action, record)
 
@@ -712,6 +730,32 @@ async def error_fails(dut):
     bench.comp_status = lambda record: 1
     bench.write(0xF4)
     await bench.finish()
+
+
+@cocotb.test()
+async def timeout_late_grant(dut):
+    bench = await started(dut, "timeout_late_grant")
+    bench.tick_period = 20
+    bench.policy = lambda record, attempt: "late"
+    spec = bench.write(0x5000)
+    await bench.until(lambda: bench.late, what="the request")
+    record = bench.late[0]
+    asked = record.requests[0][0]
+    bench.model.expect_event(bench.now + 100, "fail", record.trk, "timeout")
+    bench.model.expect_event(bench.now + 100, "err", (ERR_TIMEOUT, record.rec, record.addr), "timeout")
+    await bench.until(lambda: not bench.model.expected, limit=300, what="the timeout")
+    ticks = [tick for tick in bench.ticks if tick > asked]
+    record.state = "orphan"
+    expect(2 <= len(ticks) <= 4, f"request timed out after {len(ticks)} timeout ticks")
+    bench.policy = lambda record, attempt: "grant"
+    after = bench.write(0x5000)
+    await bench.run(20)
+    bench.respond(0, "grant", record)
+    await bench.finish()
+    cancels = [entry for entry in bench.log
+               if entry[1] == "wreq" and entry[2] == CANCEL and entry[3] == record.rec]
+    expect(len(cancels) == 1, f"late grant of a timed-out request answered with {len(cancels)} CANCEL messages")
+    expect(bench.record_of(after).requests, "the line after a timed-out request never requested")
 
 
 @cocotb.test()

@@ -95,6 +95,7 @@ SNOOP_TESTS = [
     "retry_reissue",
     "retry_limit",
     "error_fails",
+    "timeout_late_grant",
     "merge_grant_data",
     "random_snoops",
 ]

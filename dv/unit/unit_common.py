@@ -46,10 +46,6 @@ def signal_int(handle, default=0):
     return default
 
 
-def known(handle):
-    return handle.value.is_resolvable
-
-
 class CycleBench:
     """Cycle loop: drive inputs after the edge, settle, sample, step."""
 
