@@ -493,3 +493,341 @@ below, and so must a home that the bridge is integrated with.
    first, this bridge included.
 #. Be reset together with the bridge, and follow the credit start-up of
    section 3.2.
+
+4. Write Operation
+==================
+
+4.1 Acceptance and lines
+------------------------
+
+One AW and one W beat are accepted per cycle. A W beat is accepted only after
+its AW. Each AW takes a B slot, and AWREADY is low while no B slot is free.
+Strict AWs are numbered in acceptance order by a 16-bit strict sequence
+number. The first strict AW after reset gets number 1.
+
+The address of every beat follows the AXI rules for INCR and WRAP bursts,
+including an unaligned first beat and narrow sizes. Each beat is written into
+the line's buffer slot with WSTRB as the byte enables, because the AXI data
+lanes are the line's byte positions. Strobes must be zero outside the beat's
+active lanes. The line's mask is the OR of the strobes of its beats. A line
+closes when the next beat of the burst falls in another line, or at WLAST.
+A line takes a write tracker and a line record at its first beat, and WREADY
+is low while either pool is empty.
+
+A WRAP burst that comes back to its first line makes a second line for it.
+For example, 32-byte beats starting at offset 0x20 in a 128-byte wrap touch
+line 0, line 1 and line 0 again, which makes three lines in that order.
+
+A line whose mask is all zero retires in order without fabric traffic. An INCR
+burst that crosses a 4 KiB boundary breaks the AXI rules, and the bridge
+continues the addresses and flags it with an assertion.
+
+4.2 Grants and chains
+---------------------
+
+A closed line is looked up against the line records. If a live older record
+of the same line exists, the new record is chained behind it and sends its
+request only when that record has ended. Otherwise it sends its request at
+once. A full mask asks ``GRANT_FULL`` and any other mask asks ``GRANT_PART``.
+Chaining applies across AXI IDs and to relaxed writes, so writes to one line
+reach the home in acceptance order.
+
+A record ends, waking its successor, on exactly one of the events below. A
+record never ends because its tracker retired.
+
+* Its ``COMP`` arrives.
+* Its ``CANCEL`` leaves on REQ.W, or a snoop answered ``CANCELLED`` replaces a
+  queued ``CANCEL``.
+* ``ERROR`` arrives, or the retry limit is passed, while it holds no grant.
+* It retires without fabric traffic (all-zero mask, rejected burst, or failed
+  before its request was sent), once its predecessor has ended.
+* It has failed or timed out, holds no grant and has no request outstanding,
+  once its predecessor has ended. This covers a retried line that containment
+  fails.
+* The late response to its timed-out request or commit arrives. A late
+  ``GRANT`` or ``GRANT_DATA`` is answered with ``CANCEL`` first.
+
+4.3 Ordering and commit
+-----------------------
+
+The head is the oldest uncommitted write tracker of either class. A granted
+tracker may commit when it is relaxed or the head. Relaxed writes therefore
+pass strict ones, and a strict write never passes any older write. One line
+commits per cycle. A snoop's forced commit goes first, then the head, then the
+oldest eligible relaxed line. A failed line, and a line with an all-zero mask,
+retires through the same selection without a ``COMMIT``. A failed relaxed line
+retires only as the head. When the last line of a strict AW retires, the
+committed strict sequence advances to that AW's number.
+
+In merge builds a partial line waits for ``GRANT_DATA``, merges the home's
+data under the inverse of its mask, and commits a full line. If the grant is
+cancelled and requested again, the new ``GRANT_DATA`` is merged afresh.
+
+4.4 Write responses
+-------------------
+
+A B slot counts the open lines of its AW. A line closes its count on ``COMP``,
+on retirement without fabric traffic, or on failure. B is sent when the count
+is zero, the last line has been made, and every older AW of the same ID has
+sent its B. BRESP is SLVERR when any line of the AW failed, was rejected,
+received ``COMP`` with error, or carried poison from ``GRANT_DATA``, and OKAY
+otherwise. B responses of different IDs are not ordered against each other.
+EXOKAY and DECERR are never returned.
+
+5. Read Operation
+=================
+
+Each AR is stamped with the strict sequence number of the youngest strict AW
+accepted before it. An AW accepted in the same cycle as the AR counts as
+older. The AR waits in the AR queue, in acceptance order, until the committed
+strict sequence reaches its stamp, so a read issues only after every strict
+write accepted before it has committed. The AR then passes the gate, is split
+into lines, and each line takes a read tracker and sends ``READ``.
+
+R returns the bursts of one ID in AR order, and the beats of one burst are
+never interleaved with another burst of the same ID. Beats of different IDs
+may interleave. RDATA carries the whole line holding the beat, so lanes
+outside the beat's active bytes carry the line's other bytes. RRESP is SLVERR
+for every beat of a line that got ``ERROR`` (zero data) or poisoned
+``READ_DATA`` (data as received), and OKAY otherwise.
+
+6. Snoops
+=========
+
+A snoop is looked up against the line records ahead of any new line. The
+lookup sees the state of the cycle after the snoop enters it, so a grant that
+arrives in the same cycle as its snoop is seen. The decision acts on the one
+record that holds the grant, as listed below.
+
+============================================= ========================================= ======================================
+Record state at the decision                  Action                                    Response
+============================================= ========================================= ======================================
+no grant held                                 none                                      ``RELEASED`` at once
+committed and waiting for ``COMP``            none                                      ``RELEASED`` at once
+selected for commit before the decision       commit completes                          ``RELEASED`` after the ``COMMIT`` left
+granted and eligible to commit                forced commit ahead of every other commit ``RELEASED`` after the ``COMMIT`` left
+granted (or merging) and not eligible         grant dropped, request sent again         ``CANCELLED``
+granted with a ``CANCEL`` queued but not sent queued ``CANCEL`` dropped, record ends    ``CANCELLED``
+``CANCEL`` already sent                       none                                      ``RELEASED``
+============================================= ========================================= ======================================
+
+The head and every granted relaxed line are eligible, so they keep their
+grant and commit at once. A strict line behind an uncommitted older write is
+cancelled, which keeps two bridges from waiting on each other. For the cycle
+of its decision the snoop locks its record out of the commit selection. From
+SNP arrival to ``SNP_RSP`` takes at most 16 cycles while DAT.O and RSP.S have
+credits.
+
+7. Ordering Where Requests Meet
+===============================
+
+The outcome wherever two requests can meet on one address or resource is
+listed below. Where the table says the order is free, the testbench must
+accept every order.
+
+================================================= ===============================================================================
+Case                                              Outcome
+================================================= ===============================================================================
+two writes to one line, any IDs and classes       commit at the home in acceptance order (chain order), the later bytes win
+WRAP burst returning to its first line            two lines for that line, committed in beat order
+strict writes to different lines                  commit in acceptance order
+relaxed write and older strict write              order free
+strict write and older relaxed write              the relaxed write commits first
+read after strict writes                          data includes every strict write accepted before the AR
+read after relaxed writes, same or other line     order free per line, and each line is seen whole before or after a commit
+AW and AR accepted in one cycle                   the AW counts as older than the AR
+snoop against a write                             by the decision table in section 6
+commit selection and snoop decision in one cycle  the snoop's lock wins, the line then commits as forced and ``RELEASED`` follows
+snoop in the same cycle as its grant              the grant is seen, and the decision table applies
+B within one ID                                   in AW order
+B across IDs                                      order free
+R within one ID                                   in AR order, bursts not interleaved
+R across IDs                                      order free, beats may interleave
+two bridges writing one line                      home order, each bridge's commits visible in its DAT.O order
+================================================= ===============================================================================
+
+8. Errors and Containment
+=========================
+
+8.1 Error cases
+---------------
+
+Each error sets its sticky bit in ERR_STATUS and pushes an entry into the
+8-entry error log. A full log drops the entry and sets the overflow bit. The
+cases are listed below.
+
+============================== ========================================== =============================== ===========
+Event                          Line outcome                               AXI response                    Log type
+============================== ========================================== =============================== ===========
+rejected write burst           one zero-mask line, no fabric traffic      B SLVERR                        none
+rejected read burst            no fabric traffic                          R SLVERR, zero data, every beat none
+exclusive access (AxLOCK set)  normal access                              OKAY                            none
+``ERROR`` on a write request   failed, not committed                      B SLVERR                        fabric
+``ERROR`` on a read            no data                                    R SLVERR, zero data             fabric
+``COMP`` with error            committed                                  B SLVERR                        fabric
+poison on ``READ_DATA``        data as received                           R SLVERR                        poison
+poison on ``GRANT_DATA``       merged line committed with poison set      B SLVERR                        poison
+retries above RETRY_LIMIT      failed, not committed                      B or R SLVERR                   retry limit
+no response within the timeout failed, record waits for the late response B or R SLVERR                   timeout
+============================== ========================================== =============================== ===========
+
+A burst is rejected when it is FIXED or of the reserved type, or when it is a
+WRAP burst whose length is not 2, 4, 8 or 16 beats or whose start address is
+not aligned to the beat size. A rejected write consumes all its W beats.
+
+8.2 Timeouts
+------------
+
+The TIMEOUT register sets a prescaler that gives one tick every TIMEOUT plus
+one cycles, and zero disables timeouts. A request waiting for its answer, a
+commit waiting for ``COMP`` and a read waiting for its data each count ticks
+in a 2-bit age. Such a wait times out on the fourth tick, so between three and
+four tick periods after it started. A request that was retried and waits for
+a credit grant does not age.
+
+A timed-out write record drops its links to its tracker and B slot and
+becomes an orphan. A late ``GRANT`` is returned with ``CANCEL``, late data is
+dropped, and a late ``RETRY``, ``ERROR`` or ``COMP`` ends the orphan. A late
+message never changes a tracker, B slot or response that has been reused. A
+timed-out read tracker stays allocated, outside its ID list, until its late
+response arrives. A commit that times out waiting for ``COMP`` has already
+been sent, so its line counts as committed.
+
+8.3 Containment
+---------------
+
+A failed write line opens containment, because a consumer could otherwise
+see a later flag without the data it guards. A line fails when it gets
+``ERROR``, passes the retry limit, or times out before it commits. Every
+failed line retires in order as the head, and the window opens at the
+committed strict sequence plus one in the cycle it retires. For a failed
+strict line this is its own number. A line that fails only because it lies in
+the window does not open it again. A rejected burst does not open
+containment.
+
+While the window is open, every strict line numbered at or above its first
+number retires failed with SLVERR, and a granted one sends ``CANCEL``. A
+request of such a line that is outstanding is ended by its response as for a
+timeout, and a retried one ends once its predecessor has ended. A credit
+grant that such a line was about to use goes back as ``CRD_RETURN``. Relaxed
+writes proceed.
+
+Writing CTRL.CONTAIN_CLEAR closes the window at the current strict sequence C
+and toggles a 1-bit epoch. Strict lines numbered up to C still retire failed,
+and later strict lines proceed. Each AR records the epoch at acceptance. A
+read is answered SLVERR with zero data and without fabric traffic when, at the
+gate, the window is open and its stamp is at or above the first number, or
+the window is closed, its stamp lies from the first number to C, and its epoch
+is the one before the clear. Reads accepted after the clear therefore proceed
+even before a new strict write arrives. Only one window is kept. A second
+failure opens a new window and replaces the old one.
+
+9. Quiesce and Reset
+====================
+
+Quiesce is requested by ``quiesce_req_i`` or CTRL.QUIESCE. The bridge stops
+accepting AW and AR, keeps accepting the W beats of accepted AWs, keeps
+answering snoops, and raises ``quiesce_ack_o`` and STATUS.QUIESCE_ACK once
+every tracker, record, B slot and R beat has drained. Dropping the request
+resumes traffic and drops the acknowledge.
+
+The bridge has one reset domain. ``rst_ni`` asserts the reset at once and is
+released through a two-stage synchronizer, so the logic leaves reset on the
+second rising edge of ``clk_i`` at which ``rst_ni`` is high. While the logic
+is in reset every ready, valid and credit-return output is low, so no port
+accepts a transfer. A reset drops every transaction in flight without a
+response, clears the error log and every register to its reset value, and
+zeroes every link credit. The fabric peer must be reset with the bridge. A
+transfer may be presented in the first cycle after reset. AWREADY and ARREADY
+rise no later than the fourth rising edge at which ``rst_ni`` is high, and
+APB accesses complete from the first cycle after reset. The fabric sends once
+credits have returned (section 3.2).
+
+10. Registers
+=============
+
+The registers sit on APB4 at the offsets below. Every access completes with
+PREADY high in its access phase. An access to an unmapped offset returns
+PSLVERR, reads zero and writes nothing. Bits not listed read zero and ignore
+writes.
+
+====== =============== ====== ===========================================================================
+Offset Register        Access Reset value
+====== =============== ====== ===========================================================================
+0x000  ID              RO     0x41474C01
+0x004  BUILD_CFG       RO     build parameters, listed below
+0x008  CTRL            RW     0x00000000
+0x00C  STATUS          RO     state dependent
+0x010  ERR_STATUS      W1C    0x00000000
+0x014  IRQ_ENABLE      RW     0x00000000
+0x018  TIMEOUT         RW     0x00000400
+0x01C  RETRY_LIMIT     RW     0x00000008
+0x020  ERR_LOG_COUNT   RO     0x00000000
+0x024  ERR_LOG_INFO    RO     0x00000000
+0x028  ERR_LOG_ADDR_LO RO     0x00000000
+0x02C  ERR_LOG_ADDR_HI RO     0x00000000
+0x030  ERR_LOG_POP     WO     reads zero
+0x034  CONTAIN_FIRST   RO     0x00000000
+0x038  CONTAIN_LAST    RO     0x00000000
+0x03C  SCRATCH         RW     0x00000000
+====== =============== ====== ===========================================================================
+
+The register fields are listed below.
+
+=============== ======= ================ ======================================================================
+Register        Bits    Field            Meaning
+=============== ======= ================ ======================================================================
+BUILD_CFG       0       MERGE_EN         merge engine present
+BUILD_CFG       1       RELAXED_EN       relaxed ordering honoured
+BUILD_CFG       11:8    WR_TRACKERS      log2 of ``WR_TRACKERS``
+BUILD_CFG       15:12   RD_TRACKERS      log2 of ``RD_TRACKERS``
+BUILD_CFG       19:16   LINE_RECORDS     log2 of ``LINE_RECORDS``
+BUILD_CFG       23:20   B_SLOTS          log2 of ``B_SLOTS``
+BUILD_CFG       27:24   AR_QUEUE         log2 of ``AR_QUEUE``
+CTRL            0       QUIESCE          request quiesce, ORed with ``quiesce_req_i``
+CTRL            1       CONTAIN_CLEAR    write 1 to close the containment window, reads zero
+STATUS          0       QUIESCE_ACK      same as ``quiesce_ack_o``
+STATUS          1       CONTAIN_OPEN     containment window open
+STATUS          2       WR_IDLE          no write tracker, record or B slot in use
+STATUS          3       RD_IDLE          no read in the AR queue, no read tracker in use, no R beat pending
+STATUS          4       LINK_UP          ``fab_link_active_i`` sampled high since reset
+ERR_STATUS      0       FABRIC           fabric error seen, write 1 to clear
+ERR_STATUS      1       POISON           poison seen, write 1 to clear
+ERR_STATUS      2       RETRY_LIMIT      retry limit passed, write 1 to clear
+ERR_STATUS      3       TIMEOUT          timeout seen, write 1 to clear
+ERR_STATUS      4       LOG_OVERFLOW     an entry was dropped from a full log, write 1 to clear
+IRQ_ENABLE      4:0     ENABLE           one enable per ERR_STATUS bit
+TIMEOUT         15:0    PRESCALE         tick every PRESCALE plus one cycles, 0 disables timeouts
+RETRY_LIMIT     3:0     LIMIT            RETRY messages allowed per request before it fails
+ERR_LOG_COUNT   3:0     COUNT            entries in the log, 0 to 8
+ERR_LOG_INFO    1:0     TYPE             0 fabric, 1 poison, 2 retry limit, 3 timeout
+ERR_LOG_INFO    15:8    ID               AXI ID of the failing transfer
+ERR_LOG_INFO    24:16   TAG              fabric tag of the failing request
+ERR_LOG_INFO    31      VALID            the log holds an entry, fields valid
+ERR_LOG_ADDR_LO 31:0    ADDR             byte address of the line, bits 31:0 (bits 5:0 zero)
+ERR_LOG_ADDR_HI 15:0    ADDR             byte address of the line, bits 47:32
+ERR_LOG_POP     any     POP              a write removes the oldest entry, ignored when empty
+CONTAIN_FIRST   15:0    FIRST            first strict sequence number of the window
+CONTAIN_LAST    15:0    LAST             last strict sequence number of a closed window
+SCRATCH         31:0    DATA             free for software
+=============== ======= ================ ======================================================================
+
+The ERR_LOG_INFO and ERR_LOG_ADDR registers show the oldest entry. ``irq_o``
+is high while any ERR_STATUS bit and its IRQ_ENABLE bit are both set.
+
+11. Performance Targets
+=======================
+
+The targets below are each measured over at least 20,000 lines by
+``make test``.
+
+=========================================================================== ==========================================================================
+Traffic                                                                     Target
+=========================================================================== ==========================================================================
+strict full-line writes on one ID, 4 KiB bursts, 80-cycle grants, no snoops at least 0.9 lines per cycle committed
+reads on 16 IDs, 100-cycle data latency                                     at least 0.85 lines per cycle returned
+50/50 read and write mix, 5% of granted lines snooped                       at least 1.2 lines per cycle combined, and no snoop waiting over 24 cycles
+=========================================================================== ==========================================================================
+
+The mix target holds for bursts of 1 to 64 full lines and for single-line
+transfers.
