@@ -1,0 +1,1104 @@
+-- ============================================================================
+-- iocb_msg.m : fabric message model, two bridges and one home
+-- ============================================================================
+
+const
+  NB      : 2;   -- bridges
+  NL      : 3;   -- lines
+  NS      : 2;   -- write records per bridge, also writes issued per bridge
+  NRES    : 2;   -- home grant resources
+  QD      : 1;   -- lane depth
+  RLIM    : 1;   -- retry limit
+  MAXT    : 6;   -- data versions
+  RTAG    : NS;  -- tag of the read tracker
+  FAULTS  : 1;   -- ERROR, timeout and containment clear enabled
+  PHANTOM : 1;   -- phantom agent and read enabled
+
+type
+  Bid  : 0..NB-1;
+  Lid  : 0..NL-1;
+  Sid  : 0..NS-1;
+  Tag  : 0..NS;
+  Tm   : 0..MAXT;
+  Seq  : 0..NS+1;
+  Cnt  : 0..NS+2;
+
+  RecSt : enum {
+    R_FREE, R_CHAIN, R_SENDQ, R_REQ, R_RETRIED, R_GRANTED, R_CANCELQ,
+    R_COMMITTED, R_ORPH_REQ, R_ORPH_COMP, R_WAITPRED, R_ENDED
+  };
+
+  RdSt : enum {
+    D_NONE, D_GATE, D_SENDQ, D_REQ, D_RETRIED, D_ORPH, D_DONE
+  };
+
+  MsgT : enum {
+    M_GFULL, M_GPART, M_CANCEL, M_CRDRET, M_READ,
+    M_GRANT, M_GDATA, M_RETRY, M_ERROR, M_CRDGRANT, M_SNP,
+    M_COMP, M_RDATA, M_COMMIT, M_RELEASED, M_CANCELLED
+  };
+
+  Msg : record
+    t        : MsgT;
+    tag      : Tag;
+    line     : Lid;
+    credited : boolean;
+    ver      : Tm;
+  end;
+
+  Queue : record
+    n : 0..QD;
+    m : array [0..QD-1] of Msg;
+  end;
+
+  Rec : record
+    st       : RecSt;
+    line     : Lid;
+    strict   : boolean;
+    part     : boolean;
+    seq      : Seq;
+    credited : boolean;
+    retries  : 0..RLIM;
+    live     : boolean;   -- tracker not yet retired
+    failed   : boolean;   -- tracker retires failed
+    gver     : Tm;        -- line version carried by GRANT_DATA
+  end;
+
+  Bridge : record
+    rec      : array [Sid] of Rec;
+    issued   : 0..NS;
+    seqctr   : Seq;       -- youngest strict write accepted
+    cseq     : Seq;       -- youngest strict write retired
+    crdret   : Cnt;
+    -- read
+    rd       : RdSt;
+    rline    : Lid;
+    rstamp   : Seq;
+    rage     : 0..NS;     -- writes accepted before the read
+    repoch   : boolean;
+    rcred    : boolean;
+    rretries : 0..RLIM;
+    -- containment window
+    copen    : boolean;
+    cclosed  : boolean;
+    cfirst   : Seq;
+    clast    : Seq;
+    cepoch   : boolean;
+    epoch    : boolean;
+    -- lanes out
+    reqw     : Queue;
+    reqr     : Queue;
+    rsps     : Queue;
+    dato     : Queue;
+    -- lanes in (SNP and RSP.A share one ordered queue)
+    hq       : Queue;
+    rspc     : Queue;
+    dati     : Queue;
+  end;
+
+  PhSt : enum { P_I, P_S, P_M };
+
+  Grant : record
+    live : boolean;
+    b    : Bid;
+    tag  : Sid;
+  end;
+
+var
+  br       : array [Bid] of Bridge;
+  mem      : array [Lid] of Tm;
+  latest   : array [Lid] of Tm;
+  clock    : Tm;
+  pst      : array [Lid] of PhSt;
+  pver     : array [Lid] of Tm;
+  pwant    : array [Lid] of boolean;
+  gnt      : array [Lid] of Grant;
+  snp      : array [Bid] of array [Lid] of boolean;
+  freeres  : 0..NRES;
+  reserved : 0..NRES;
+  owed     : array [Bid] of Cnt;
+  -- budgets for rare events
+  faultbud : 0..1;   -- one ERROR or one timeout per run
+  clrbud   : 0..1;
+  phbud    : 0..1;
+  -- ghosts
+  anyfail  : boolean;
+  wapplied : array [Bid] of array [Sid] of 0..2;
+  wtime    : array [Bid] of array [Sid] of Tm;
+  wsent    : array [Bid] of array [Sid] of boolean;
+
+-- ============================================================================
+-- Queues
+-- ============================================================================
+
+procedure Push(var q : Queue; t : MsgT; tag : Tag; l : Lid; cr : boolean; v : Tm);
+begin
+  assert q.n < QD "lane overflow";
+  q.m[q.n].t := t;
+  q.m[q.n].tag := tag;
+  q.m[q.n].line := l;
+  q.m[q.n].credited := cr;
+  q.m[q.n].ver := v;
+  q.n := q.n + 1;
+end;
+
+procedure PushNoLine(var q : Queue; t : MsgT);
+begin
+  assert q.n < QD "lane overflow";
+  q.m[q.n].t := t;
+  q.m[q.n].tag := 0;
+  undefine q.m[q.n].line;
+  q.m[q.n].credited := false;
+  q.m[q.n].ver := 0;
+  q.n := q.n + 1;
+end;
+
+procedure Pop(var q : Queue);
+begin
+  for i : 0..QD-1 do
+    if i + 1 < q.n then
+      q.m[i] := q.m[i+1];
+    endif;
+  endfor;
+  q.n := q.n - 1;
+  undefine q.m[q.n];
+end;
+
+function Room(q : Queue) : boolean;
+begin
+  return q.n < QD;
+end;
+
+-- ============================================================================
+-- Bridge helpers
+-- ============================================================================
+
+function IsHead(b : Bid; s : Sid) : boolean;
+begin
+  return forall o : Sid do o < s -> !br[b].rec[o].live endforall;
+end;
+
+function InWindow(b : Bid; q : Seq) : boolean;
+begin
+  if br[b].copen then
+    return q >= br[b].cfirst;
+  elsif br[b].cclosed then
+    return q >= br[b].cfirst & q <= br[b].clast;
+  else
+    return false;
+  endif;
+end;
+
+function Contained(b : Bid; s : Sid) : boolean;
+begin
+  return br[b].rec[s].strict & InWindow(b, br[b].rec[s].seq);
+end;
+
+function ReadContained(b : Bid) : boolean;
+begin
+  if br[b].copen then
+    return br[b].rstamp >= br[b].cfirst;
+  elsif br[b].cclosed then
+    return br[b].repoch = br[b].cepoch
+         & br[b].rstamp >= br[b].cfirst & br[b].rstamp <= br[b].clast;
+  else
+    return false;
+  endif;
+end;
+
+-- an older record of the same line has not ended
+function PredLive(b : Bid; s : Sid) : boolean;
+begin
+  return exists o : Sid do
+    o < s & br[b].rec[o].st != R_FREE & br[b].rec[o].st != R_ENDED
+          & br[b].rec[o].line = br[b].rec[s].line
+  endexists;
+end;
+
+procedure OpenWindow(b : Bid);
+begin
+  if !br[b].copen then
+    br[b].copen := true;
+    br[b].cclosed := false;
+    br[b].cfirst := br[b].cseq + 1;
+    br[b].cepoch := br[b].epoch;
+    undefine br[b].clast;
+  endif;
+end;
+
+procedure EndRec(b : Bid; s : Sid);
+begin
+  br[b].rec[s].st := R_ENDED;
+  undefine br[b].rec[s].credited;
+  undefine br[b].rec[s].retries;
+  undefine br[b].rec[s].gver;
+  undefine br[b].rec[s].part;
+end;
+
+procedure Commit(b : Bid; s : Sid);
+begin
+  alias r : br[b].rec[s] do
+    if r.part then
+      Push(br[b].dato, M_COMMIT, s, r.line, false, r.gver);
+    else
+      Push(br[b].dato, M_COMMIT, s, r.line, false, 0);
+    endif;
+    wsent[b][s] := true;
+    r.st := R_COMMITTED;
+    r.live := false;
+    if r.strict then
+      br[b].cseq := r.seq;
+    endif;
+  endalias;
+end;
+
+-- ============================================================================
+-- Home helpers
+-- ============================================================================
+
+function SnoopPending(l : Lid) : boolean;
+begin
+  return exists b : Bid do snp[b][l] endexists;
+end;
+
+function OwedAny() : boolean;
+begin
+  return exists b : Bid do owed[b] > 0 endexists;
+end;
+
+function Busy(l : Lid) : boolean;
+begin
+  return gnt[l].live | SnoopPending(l);
+end;
+
+-- a request or a phantom waits for line l
+function Waiter(l : Lid) : boolean;
+begin
+  return pwant[l]
+    | exists b : Bid do
+        (br[b].reqw.n > 0
+           & (br[b].reqw.m[0].t = M_GFULL | br[b].reqw.m[0].t = M_GPART)
+           & br[b].reqw.m[0].line = l)
+      | (br[b].reqr.n > 0 & br[b].reqr.m[0].line = l)
+      endexists;
+end;
+
+procedure MakeCurrent(l : Lid);
+begin
+  if pst[l] = P_M then
+    mem[l] := pver[l];
+  endif;
+  pst[l] := P_I;
+  undefine pver[l];
+end;
+
+procedure HomeGrant(b : Bid; s : Sid; l : Lid; part : boolean);
+begin
+  MakeCurrent(l);
+  gnt[l].live := true;
+  gnt[l].b := b;
+  gnt[l].tag := s;
+  if part then
+    Push(br[b].hq, M_GDATA, s, l, false, mem[l]);
+  else
+    Push(br[b].hq, M_GRANT, s, l, false, 0);
+  endif;
+end;
+
+procedure EndGrant(l : Lid);
+begin
+  gnt[l].live := false;
+  undefine gnt[l].b;
+  undefine gnt[l].tag;
+  freeres := freeres + 1;
+end;
+
+-- ============================================================================
+-- Start
+-- ============================================================================
+
+startstate "reset"
+begin
+  for b : Bid do
+    for s : Sid do
+      undefine br[b].rec[s];
+      br[b].rec[s].st := R_FREE;
+      br[b].rec[s].live := false;
+      wapplied[b][s] := 0;
+      wsent[b][s] := false;
+      undefine wtime[b][s];
+    endfor;
+    br[b].issued := 0;
+    br[b].seqctr := 0;
+    br[b].cseq := 0;
+    br[b].crdret := 0;
+    if b = 0 & PHANTOM = 1 then
+      br[b].rd := D_NONE;
+    else
+      br[b].rd := D_DONE;
+    endif;
+    undefine br[b].rline;
+    undefine br[b].rstamp;
+    undefine br[b].rage;
+    undefine br[b].repoch;
+    undefine br[b].rcred;
+    undefine br[b].rretries;
+    br[b].copen := false;
+    br[b].cclosed := false;
+    undefine br[b].cfirst;
+    undefine br[b].clast;
+    undefine br[b].cepoch;
+    br[b].epoch := false;
+    undefine br[b].reqw;
+    br[b].reqw.n := 0;
+    undefine br[b].reqr;
+    br[b].reqr.n := 0;
+    undefine br[b].rsps;
+    br[b].rsps.n := 0;
+    undefine br[b].dato;
+    br[b].dato.n := 0;
+    undefine br[b].hq;
+    br[b].hq.n := 0;
+    undefine br[b].rspc;
+    br[b].rspc.n := 0;
+    undefine br[b].dati;
+    br[b].dati.n := 0;
+    owed[b] := 0;
+    for l : Lid do
+      snp[b][l] := false;
+    endfor;
+  endfor;
+  for l : Lid do
+    mem[l] := 0;
+    latest[l] := 0;
+    pst[l] := P_I;
+    undefine pver[l];
+    pwant[l] := false;
+    gnt[l].live := false;
+    undefine gnt[l].b;
+    undefine gnt[l].tag;
+  endfor;
+  clock := 0;
+  freeres := NRES;
+  reserved := 0;
+  faultbud := FAULTS;
+  clrbud := FAULTS;
+  phbud := PHANTOM;
+  anyfail := false;
+end;
+
+-- ============================================================================
+-- Bridge: acceptance
+-- ============================================================================
+
+ruleset b : Bid; l : Lid; strict : boolean; part : boolean do
+  -- Cut to keep the run short. Every write is a full strict line except the
+  -- second write of bridge 0. A first write goes to line 0 on bridge 0 and
+  -- to line 0 or 1 on bridge 1.
+  rule "accept write"
+    br[b].issued < NS
+    & ((b = 0 & br[b].issued = 1 & (FAULTS = 0 | !part)) | (!part & strict))
+    & (br[b].issued > 0 | l = 0 | (b = 1 & l = 1))
+  ==>
+  var s : Sid;
+  begin
+    s := br[b].issued;
+    alias r : br[b].rec[s] do
+      r.line := l;
+      r.strict := strict;
+      r.part := part;
+      r.live := true;
+      r.failed := false;
+      r.credited := false;
+      r.retries := 0;
+      if strict then
+        br[b].seqctr := br[b].seqctr + 1;
+        r.seq := br[b].seqctr;
+      endif;
+      if PredLive(b, s) then
+        r.st := R_CHAIN;
+      else
+        r.st := R_SENDQ;
+      endif;
+    endalias;
+    br[b].issued := br[b].issued + 1;
+  end;
+endruleset;
+
+ruleset b : Bid; l : Lid do
+  rule "accept read"
+    br[b].rd = D_NONE & b = 0 & PHANTOM = 1 & l != 1
+  ==>
+  begin
+    br[b].rd := D_GATE;
+    br[b].rline := l;
+    br[b].rstamp := br[b].seqctr;
+    br[b].rage := br[b].issued;
+    br[b].repoch := br[b].epoch;
+    br[b].rcred := false;
+    br[b].rretries := 0;
+  end;
+endruleset;
+
+-- ============================================================================
+-- Bridge: chains and record ends
+-- ============================================================================
+
+ruleset b : Bid; s : Sid do
+  rule "chain wake"
+    br[b].rec[s].st = R_CHAIN & !PredLive(b, s)
+  ==>
+  begin
+    br[b].rec[s].st := R_SENDQ;
+  end;
+
+  rule "end after predecessor"
+    br[b].rec[s].st = R_WAITPRED & !PredLive(b, s)
+  ==>
+  begin
+    EndRec(b, s);
+  end;
+endruleset;
+
+-- ============================================================================
+-- Bridge: ordering engine
+-- ============================================================================
+
+ruleset b : Bid; s : Sid do
+  rule "commit"
+    br[b].rec[s].st = R_GRANTED & br[b].rec[s].live & !br[b].rec[s].failed
+    & (!br[b].rec[s].strict | IsHead(b, s)) & !Contained(b, s)
+    & Room(br[b].dato)
+  ==>
+  begin
+    Commit(b, s);
+  end;
+
+  -- A failed line retires only as the head, so the window opens before
+  -- any younger strict line can commit.
+  rule "retire failed"
+    br[b].rec[s].live & (br[b].rec[s].failed | Contained(b, s)) & IsHead(b, s)
+  ==>
+  begin
+    alias r : br[b].rec[s] do
+      anyfail := true;
+      if r.failed then
+        OpenWindow(b);
+      endif;
+      r.live := false;
+      if r.strict then
+        br[b].cseq := r.seq;
+      endif;
+      if r.st = R_GRANTED then
+        r.st := R_CANCELQ;
+      elsif r.st = R_REQ then
+        r.st := R_ORPH_REQ;
+      elsif r.st = R_SENDQ & r.credited then
+        br[b].crdret := br[b].crdret + 1;
+        r.st := R_WAITPRED;
+      elsif r.st = R_CHAIN | r.st = R_SENDQ | r.st = R_RETRIED then
+        r.st := R_WAITPRED;
+      endif;
+    endalias;
+  end;
+endruleset;
+
+ruleset b : Bid do
+  rule "contain clear"
+    br[b].copen & clrbud > 0
+  ==>
+  begin
+    clrbud := clrbud - 1;
+    br[b].copen := false;
+    br[b].cclosed := true;
+    br[b].clast := br[b].seqctr;
+    br[b].epoch := !br[b].epoch;
+  end;
+endruleset;
+
+-- ============================================================================
+-- Bridge: read gate
+-- ============================================================================
+
+ruleset b : Bid do
+  rule "read gate"
+    br[b].rd = D_GATE & br[b].cseq >= br[b].rstamp
+  ==>
+  begin
+    if ReadContained(b) then
+      br[b].rd := D_DONE;
+      anyfail := true;
+    else
+      br[b].rd := D_SENDQ;
+    endif;
+  end;
+endruleset;
+
+-- ============================================================================
+-- Bridge: outbound lanes
+-- ============================================================================
+
+ruleset b : Bid; s : Sid do
+  rule "send grant request"
+    br[b].rec[s].st = R_SENDQ & Room(br[b].reqw)
+  ==>
+  begin
+    alias r : br[b].rec[s] do
+      if r.part then
+        Push(br[b].reqw, M_GPART, s, r.line, r.credited, 0);
+      else
+        Push(br[b].reqw, M_GFULL, s, r.line, r.credited, 0);
+      endif;
+      r.credited := false;
+      r.st := R_REQ;
+    endalias;
+  end;
+
+  rule "send cancel"
+    br[b].rec[s].st = R_CANCELQ & Room(br[b].reqw)
+  ==>
+  begin
+    Push(br[b].reqw, M_CANCEL, s, br[b].rec[s].line, false, 0);
+    EndRec(b, s);
+  end;
+endruleset;
+
+ruleset b : Bid do
+  rule "send credit return"
+    br[b].crdret > 0 & Room(br[b].reqw)
+  ==>
+  begin
+    PushNoLine(br[b].reqw, M_CRDRET);
+    br[b].crdret := br[b].crdret - 1;
+  end;
+
+  rule "send read"
+    br[b].rd = D_SENDQ & Room(br[b].reqr)
+  ==>
+  begin
+    Push(br[b].reqr, M_READ, RTAG, br[b].rline, br[b].rcred, 0);
+    br[b].rcred := false;
+    br[b].rd := D_REQ;
+  end;
+endruleset;
+
+-- ============================================================================
+-- Bridge: timeouts
+-- ============================================================================
+
+ruleset b : Bid; s : Sid do
+  rule "timeout request"
+    br[b].rec[s].st = R_REQ & faultbud > 0 & b = 0
+  ==>
+  begin
+    faultbud := faultbud - 1;
+    anyfail := true;
+    br[b].rec[s].st := R_ORPH_REQ;
+    if br[b].rec[s].live then
+      br[b].rec[s].failed := true;
+    endif;
+  end;
+
+  rule "timeout completion"
+    br[b].rec[s].st = R_COMMITTED & faultbud > 0 & b = 0
+  ==>
+  begin
+    faultbud := faultbud - 1;
+    anyfail := true;
+    br[b].rec[s].st := R_ORPH_COMP;
+  end;
+endruleset;
+
+ruleset b : Bid do
+  rule "timeout read"
+    br[b].rd = D_REQ & faultbud > 0 & b = 0
+  ==>
+  begin
+    faultbud := faultbud - 1;
+    anyfail := true;
+    br[b].rd := D_ORPH;
+  end;
+endruleset;
+
+-- ============================================================================
+-- Bridge: home-to-bridge ordered lane (SNP and RSP.A)
+-- ============================================================================
+
+procedure CreditGrant(b : Bid);
+var found : boolean;
+begin
+  found := false;
+  -- oldest retried request by acceptance order, reads and writes together
+  for s : Sid do
+    if !found & br[b].rd = D_RETRIED & br[b].rage <= s then
+      found := true;
+      br[b].rd := D_SENDQ;
+      br[b].rcred := true;
+    endif;
+    if !found & br[b].rec[s].st = R_RETRIED then
+      found := true;
+      br[b].rec[s].st := R_SENDQ;
+      br[b].rec[s].credited := true;
+    endif;
+  endfor;
+  if !found & br[b].rd = D_RETRIED then
+    found := true;
+    br[b].rd := D_SENDQ;
+    br[b].rcred := true;
+  endif;
+  if !found then
+    br[b].crdret := br[b].crdret + 1;
+  endif;
+end;
+
+procedure WriteResponse(b : Bid; s : Sid; t : MsgT; v : Tm);
+begin
+  alias r : br[b].rec[s] do
+    if r.st = R_REQ then
+      if t = M_GRANT | t = M_GDATA then
+        r.st := R_GRANTED;
+        if t = M_GDATA then
+          r.gver := v;
+        endif;
+      elsif t = M_RETRY then
+        if r.retries < RLIM then
+          r.retries := r.retries + 1;
+          r.st := R_RETRIED;
+        else
+          r.failed := true;
+          anyfail := true;
+          r.st := R_WAITPRED;
+        endif;
+      else
+        r.failed := true;
+        anyfail := true;
+        r.st := R_WAITPRED;
+      endif;
+    elsif r.st = R_ORPH_REQ then
+      if t = M_GRANT | t = M_GDATA then
+        r.st := R_CANCELQ;
+      else
+        r.st := R_WAITPRED;
+      endif;
+    else
+      error "unexpected response to a write request";
+    endif;
+  endalias;
+end;
+
+procedure ReadResponse(b : Bid; t : MsgT);
+begin
+  if br[b].rd = D_REQ then
+    if t = M_RETRY & br[b].rretries < RLIM then
+      br[b].rretries := br[b].rretries + 1;
+      br[b].rd := D_RETRIED;
+    elsif t = M_RETRY | t = M_ERROR then
+      anyfail := true;
+      br[b].rd := D_DONE;
+    else
+      error "grant for a read tag";
+    endif;
+  elsif br[b].rd = D_ORPH then
+    br[b].rd := D_DONE;
+  else
+    error "unexpected response to a read";
+  endif;
+end;
+
+ruleset b : Bid do
+  rule "receive RSP.A"
+    br[b].hq.n > 0 & br[b].hq.m[0].t != M_SNP
+  ==>
+  var m : Msg;
+  begin
+    m := br[b].hq.m[0];
+    Pop(br[b].hq);
+    if m.t = M_CRDGRANT then
+      CreditGrant(b);
+    elsif m.tag = RTAG then
+      ReadResponse(b, m.t);
+    else
+      WriteResponse(b, m.tag, m.t, m.ver);
+    endif;
+  end;
+
+  -- Snoop decision. A snoop that meets a queued CANCEL drops the CANCEL and
+  -- answers CANCELLED, so the grant is released exactly once.
+  rule "receive SNP"
+    br[b].hq.n > 0 & br[b].hq.m[0].t = M_SNP & Room(br[b].rsps)
+    & Room(br[b].dato)
+  ==>
+  var l : Lid;
+  var found : boolean;
+  begin
+    l := br[b].hq.m[0].line;
+    Pop(br[b].hq);
+    found := false;
+    for s : Sid do
+      alias r : br[b].rec[s] do
+        if !found & r.st = R_CANCELQ & r.line = l then
+          found := true;
+          EndRec(b, s);
+          Push(br[b].rsps, M_CANCELLED, 0, l, false, 0);
+        elsif !found & r.st = R_GRANTED & r.line = l then
+          found := true;
+          if r.live & !r.failed & (!r.strict | IsHead(b, s)) & !Contained(b, s) then
+            Commit(b, s);
+            Push(br[b].rsps, M_RELEASED, 0, l, false, 0);
+          else
+            r.st := R_SENDQ;
+            r.credited := false;
+            Push(br[b].rsps, M_CANCELLED, 0, l, false, 0);
+          endif;
+        endif;
+      endalias;
+    endfor;
+    if !found then
+      Push(br[b].rsps, M_RELEASED, 0, l, false, 0);
+    endif;
+  end;
+
+  rule "receive RSP.C"
+    br[b].rspc.n > 0
+  ==>
+  var s : Sid;
+  begin
+    s := br[b].rspc.m[0].tag;
+    Pop(br[b].rspc);
+    if br[b].rec[s].st = R_COMMITTED | br[b].rec[s].st = R_ORPH_COMP then
+      EndRec(b, s);
+    else
+      error "COMP for a record that has not committed";
+    endif;
+  end;
+
+  rule "receive DAT.I"
+    br[b].dati.n > 0
+  ==>
+  var v : Tm;
+  begin
+    v := br[b].dati.m[0].ver;
+    Pop(br[b].dati);
+    if br[b].rd = D_REQ then
+      -- read freshness against every earlier strict write
+      for s : Sid do
+        if s < br[b].rage & br[b].rec[s].strict & br[b].rec[s].line = br[b].rline
+           & br[b].rec[s].seq <= br[b].rstamp & wapplied[b][s] > 0 then
+          assert v >= wtime[b][s] "read older than an earlier strict write";
+        endif;
+        if s < br[b].rage & br[b].rec[s].strict & br[b].rec[s].line = br[b].rline
+           & br[b].rec[s].seq <= br[b].rstamp & !anyfail then
+          assert wapplied[b][s] > 0 "read passed an uncommitted strict write";
+        endif;
+      endfor;
+      br[b].rd := D_DONE;
+    elsif br[b].rd = D_ORPH then
+      br[b].rd := D_DONE;
+    else
+      error "unexpected READ_DATA";
+    endif;
+  end;
+endruleset;
+
+-- ============================================================================
+-- Home: requests
+-- ============================================================================
+
+ruleset b : Bid do
+  rule "home grant request"
+    br[b].reqw.n > 0
+    & (br[b].reqw.m[0].t = M_GFULL | br[b].reqw.m[0].t = M_GPART)
+    & !Busy(br[b].reqw.m[0].line)
+    & Room(br[b].hq)
+  ==>
+  var m : Msg;
+  begin
+    m := br[b].reqw.m[0];
+    Pop(br[b].reqw);
+    if m.credited then
+      assert reserved > 0 "credited request without a reserved resource";
+      reserved := reserved - 1;
+      HomeGrant(b, m.tag, m.line, m.t = M_GPART);
+    elsif freeres > 0 & !OwedAny() then
+      freeres := freeres - 1;
+      HomeGrant(b, m.tag, m.line, m.t = M_GPART);
+    else
+      owed[b] := owed[b] + 1;
+      Push(br[b].hq, M_RETRY, m.tag, m.line, false, 0);
+    endif;
+  end;
+
+  -- RETRY with a resource free, allowed once per run
+  rule "home retry request"
+    br[b].reqw.n > 0
+    & (br[b].reqw.m[0].t = M_GFULL | br[b].reqw.m[0].t = M_GPART)
+    & !br[b].reqw.m[0].credited
+    & faultbud > 0 & b = 0 & Room(br[b].hq)
+  ==>
+  var m : Msg;
+  begin
+    faultbud := faultbud - 1;
+    m := br[b].reqw.m[0];
+    Pop(br[b].reqw);
+    owed[b] := owed[b] + 1;
+    Push(br[b].hq, M_RETRY, m.tag, m.line, false, 0);
+  end;
+
+  rule "home error request"
+    br[b].reqw.n > 0
+    & (br[b].reqw.m[0].t = M_GFULL | br[b].reqw.m[0].t = M_GPART)
+    & !br[b].reqw.m[0].credited & !snp[b][br[b].reqw.m[0].line]
+    & faultbud > 0 & Room(br[b].hq)
+  ==>
+  var m : Msg;
+  begin
+    m := br[b].reqw.m[0];
+    Pop(br[b].reqw);
+    faultbud := faultbud - 1;
+    Push(br[b].hq, M_ERROR, m.tag, m.line, false, 0);
+  end;
+
+  rule "home cancel or credit return"
+    br[b].reqw.n > 0
+    & (br[b].reqw.m[0].t = M_CANCEL | br[b].reqw.m[0].t = M_CRDRET)
+  ==>
+  var m : Msg;
+  begin
+    m := br[b].reqw.m[0];
+    Pop(br[b].reqw);
+    if m.t = M_CRDRET then
+      assert reserved > 0 "credit return without a credit grant";
+      reserved := reserved - 1;
+      freeres := freeres + 1;
+    else
+      if !(gnt[m.line].live & gnt[m.line].b = b & gnt[m.line].tag = m.tag) then
+        error "CANCEL for a grant that is not live";
+      endif;
+      EndGrant(m.line);
+    endif;
+  end;
+
+  rule "home read"
+    br[b].reqr.n > 0 & !Busy(br[b].reqr.m[0].line) & Room(br[b].dati)
+  ==>
+  var m : Msg;
+  begin
+    m := br[b].reqr.m[0];
+    Pop(br[b].reqr);
+    if m.credited then
+      assert reserved > 0 "credited read without a reserved resource";
+      reserved := reserved - 1;
+      freeres := freeres + 1;
+    endif;
+    if pst[m.line] = P_M then
+      mem[m.line] := pver[m.line];
+      pst[m.line] := P_S;
+    endif;
+    Push(br[b].dati, M_RDATA, RTAG, m.line, false, mem[m.line]);
+  end;
+
+  rule "home retry read"
+    br[b].reqr.n > 0 & !br[b].reqr.m[0].credited & faultbud > 0 & Room(br[b].hq)
+  ==>
+  var m : Msg;
+  begin
+    faultbud := faultbud - 1;
+    m := br[b].reqr.m[0];
+    Pop(br[b].reqr);
+    owed[b] := owed[b] + 1;
+    Push(br[b].hq, M_RETRY, RTAG, m.line, false, 0);
+  end;
+
+  rule "home credit grant"
+    owed[b] > 0 & freeres > 0 & Room(br[b].hq)
+  ==>
+  begin
+    owed[b] := owed[b] - 1;
+    freeres := freeres - 1;
+    reserved := reserved + 1;
+    PushNoLine(br[b].hq, M_CRDGRANT);
+  end;
+endruleset;
+
+-- ============================================================================
+-- Home: snoops
+-- ============================================================================
+
+ruleset l : Lid do
+  rule "home snoop owner for a waiter"
+    gnt[l].live & !SnoopPending(l) & Waiter(l) & Room(br[gnt[l].b].hq)
+  ==>
+  begin
+    snp[gnt[l].b][l] := true;
+    Push(br[gnt[l].b].hq, M_SNP, 0, l, false, 0);
+  end;
+
+  -- With a retried request waiting and every resource granted, the home
+  -- reclaims one, or two bridges holding one resource each can deadlock.
+  rule "home reclaim resource"
+    OwedAny() & freeres = 0 & gnt[l].live
+    & !(exists k : Lid do SnoopPending(k) endexists)
+    & Room(br[gnt[l].b].hq)
+  ==>
+  begin
+    snp[gnt[l].b][l] := true;
+    Push(br[gnt[l].b].hq, M_SNP, 0, l, false, 0);
+  end;
+endruleset;
+
+-- ============================================================================
+-- Home: DAT.O and RSP.S, always sunk
+-- ============================================================================
+
+ruleset b : Bid do
+  rule "home commit"
+    br[b].dato.n > 0 & Room(br[b].rspc)
+  ==>
+  var m : Msg;
+  var s : Sid;
+  begin
+    m := br[b].dato.m[0];
+    Pop(br[b].dato);
+    s := m.tag;
+    if !(gnt[m.line].live & gnt[m.line].b = b & gnt[m.line].tag = s) then
+      error "COMMIT without a live grant";
+    endif;
+    if br[b].rec[s].part then
+      assert m.ver = latest[m.line] "merge over stale grant data";
+    endif;
+    -- strict order at the home
+    if br[b].rec[s].strict then
+      for o : Sid do
+        if o < s then
+          assert !br[b].rec[o].live & (wsent[b][o] -> wapplied[b][o] = 1)
+            "strict commit passed an older write";
+        endif;
+      endfor;
+    endif;
+    assert wapplied[b][s] = 0 "line committed twice";
+    assert clock < MAXT "version range";
+    clock := clock + 1;
+    mem[m.line] := clock;
+    latest[m.line] := clock;
+    wapplied[b][s] := 1;
+    wtime[b][s] := clock;
+    EndGrant(m.line);
+    Push(br[b].rspc, M_COMP, s, m.line, false, 0);
+  end;
+
+  rule "home snoop response"
+    br[b].rsps.n > 0
+  ==>
+  var m : Msg;
+  begin
+    m := br[b].rsps.m[0];
+    Pop(br[b].rsps);
+    if !snp[b][m.line] then
+      error "snoop response without a snoop";
+    endif;
+    snp[b][m.line] := false;
+    if m.t = M_CANCELLED then
+      if !(gnt[m.line].live & gnt[m.line].b = b) then
+        error "CANCELLED for a grant that is not live";
+      endif;
+      EndGrant(m.line);
+    endif;
+  end;
+endruleset;
+
+-- ============================================================================
+-- Phantom caching agent
+-- ============================================================================
+
+ruleset l : Lid do
+  rule "phantom wants line"
+    !pwant[l] & phbud > 0 & pst[l] != P_M & l = 0
+  ==>
+  begin
+    pwant[l] := true;
+    phbud := phbud - 1;
+  end;
+
+  rule "phantom writes line"
+    pwant[l] & !Busy(l)
+  ==>
+  begin
+    assert clock < MAXT "version range";
+    clock := clock + 1;
+    pst[l] := P_M;
+    pver[l] := clock;
+    latest[l] := clock;
+    pwant[l] := false;
+  end;
+
+  rule "phantom reads line"
+    pwant[l] & !Busy(l)
+  ==>
+  begin
+    if pst[l] = P_M then
+      mem[l] := pver[l];
+    endif;
+    pst[l] := P_S;
+    pver[l] := mem[l];
+    pwant[l] := false;
+  end;
+
+  rule "phantom evicts line"
+    pst[l] != P_I
+  ==>
+  begin
+    if pst[l] = P_M then
+      mem[l] := pver[l];
+    endif;
+    pst[l] := P_I;
+    undefine pver[l];
+  end;
+endruleset;
+
+-- ============================================================================
+-- Properties
+-- ============================================================================
+
+function Drained() : boolean;
+begin
+  return forall b : Bid do
+      br[b].issued = NS & br[b].rd = D_DONE & br[b].crdret = 0
+    & (forall s : Sid do br[b].rec[s].st = R_ENDED endforall)
+    & br[b].reqw.n = 0 & br[b].reqr.n = 0 & br[b].rsps.n = 0
+    & br[b].dato.n = 0 & br[b].hq.n = 0 & br[b].rspc.n = 0 & br[b].dati.n = 0
+  endforall
+  & forall l : Lid do !pwant[l] & !gnt[l].live endforall
+  & freeres = NRES & reserved = 0
+  & forall b : Bid do owed[b] = 0 endforall;
+end;
+
+rule "drained"
+  Drained()
+==>
+begin
+end;
+
+invariant "one live grant per line"
+  forall l : Lid do
+    forall b1 : Bid do forall s1 : Sid do
+      forall b2 : Bid do forall s2 : Sid do
+        ((br[b1].rec[s1].st = R_GRANTED | br[b1].rec[s1].st = R_CANCELQ)
+         & (br[b2].rec[s2].st = R_GRANTED | br[b2].rec[s2].st = R_CANCELQ)
+         & br[b1].rec[s1].line = l & br[b2].rec[s2].line = l)
+        -> (b1 = b2 & s1 = s2)
+      endforall endforall
+    endforall endforall
+  endforall;
+
+invariant "no lost dirty data"
+  forall l : Lid do pst[l] != P_M -> mem[l] = latest[l] endforall;
+
+invariant "no stale shared copy"
+  forall l : Lid do pst[l] = P_S -> pver[l] = latest[l] endforall;
+
+invariant "exactly-once commit without errors"
+  Drained() & !anyfail
+  -> forall b : Bid do forall s : Sid do wapplied[b][s] = 1 endforall endforall;
+
+liveness "always drains"
+  Drained();
