@@ -5,26 +5,26 @@
 `include "agl_assert.svh"
 
 module agl_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1)
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic                   push_i,
-  input  logic [WIDTH-1:0]       data_i,
-  output logic                   full_o,
-  input  logic                   pop_i,
-  output logic [WIDTH-1:0]       data_o,
-  output logic                   empty_o,
-  output logic [COUNT_WIDTH-1:0] count_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   push_i,
+    input  logic [      WIDTH-1:0] data_i,
+    output logic                   full_o,
+    input  logic                   pop_i,
+    output logic [      WIDTH-1:0] data_o,
+    output logic                   empty_o,
+    output logic [COUNT_WIDTH-1:0] count_o
 );
 
   localparam int unsigned PTR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0]       mem_q [DEPTH];
-  logic [PTR_WIDTH-1:0]   rd_ptr_q;
-  logic [PTR_WIDTH-1:0]   wr_ptr_q;
+  logic [      WIDTH-1:0] mem_q    [DEPTH];
+  logic [  PTR_WIDTH-1:0] rd_ptr_q;
+  logic [  PTR_WIDTH-1:0] wr_ptr_q;
   logic [COUNT_WIDTH-1:0] count_q;
 
   function automatic logic [PTR_WIDTH-1:0] next_ptr(logic [PTR_WIDTH-1:0] ptr);

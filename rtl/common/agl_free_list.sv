@@ -5,31 +5,37 @@
 `include "agl_assert.svh"
 
 module agl_free_list #(
-  parameter int unsigned ENTRIES = 128,
-  parameter int unsigned IDX_WIDTH = $clog2(ENTRIES)
+    parameter int unsigned ENTRIES   = 128,
+    parameter int unsigned IDX_WIDTH = $clog2(ENTRIES)
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  output logic                 avail_o,
-  output logic [IDX_WIDTH-1:0] idx_o,
-  input  logic                 pop_i,
-  input  logic                 push_i,
-  input  logic [IDX_WIDTH-1:0] push_idx_i,
-  output logic                 empty_o,
-  output logic                 full_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    output logic                 avail_o,
+    output logic [IDX_WIDTH-1:0] idx_o,
+    input  logic                 pop_i,
+    input  logic                 push_i,
+    input  logic [IDX_WIDTH-1:0] push_idx_i,
+    output logic                 empty_o,
+    output logic                 full_o
 );
 
   // A bit vector of free entries. The head is the lowest free entry other
   // than the one just handed out, and is registered so the pop loop is a
   // single flop-to-flop step.
 
-  logic [ENTRIES-1:0]   free_q;
-  logic [ENTRIES-1:0]   free_d;
-  logic                 head_valid_q;
-  logic [IDX_WIDTH-1:0] head_q;
-  logic [ENTRIES-1:0]   pick_vec;
-  logic [ENTRIES-1:0]   pick_onehot;
-  logic [IDX_WIDTH-1:0] pick_idx;
+  logic [        ENTRIES-1:0] free_q;
+  logic [        ENTRIES-1:0] free_d;
+  logic                       head_valid_q;
+  logic [      IDX_WIDTH-1:0] head_q;
+  logic [        ENTRIES-1:0] pick_vec;
+  logic [      IDX_WIDTH-1:0] pick_idx;
+  logic [$clog2(ENTRIES)-1:0] pick_idx_short;
+  logic                       pick_any;
+
+  // Only the encoded index of the pick is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [        ENTRIES-1:0] pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     free_d = free_q;
@@ -52,16 +58,16 @@ module agl_free_list #(
     end
   end
 
-  assign pick_onehot = pick_vec & ~(pick_vec - 1'b1);
+  agl_pick_lowest #(
+      .N(ENTRIES)
+  ) u_pick (
+      .vec_i   (pick_vec),
+      .onehot_o(pick_onehot),
+      .idx_o   (pick_idx_short),
+      .any_o   (pick_any)
+  );
 
-  always_comb begin
-    pick_idx = '0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (pick_onehot[i]) begin
-        pick_idx = IDX_WIDTH'(i);
-      end
-    end
-  end
+  assign pick_idx = IDX_WIDTH'(pick_idx_short);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,7 +77,7 @@ module agl_free_list #(
     end else begin
       free_q <= free_d;
       if (pop_i || !head_valid_q) begin
-        head_valid_q <= |pick_vec;
+        head_valid_q <= pick_any;
         head_q       <= pick_idx;
       end
     end

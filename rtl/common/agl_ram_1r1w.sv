@@ -5,19 +5,19 @@
 `include "agl_assert.svh"
 
 module agl_ram_1r1w #(
-  parameter int unsigned WORDS = 128,
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned ADDR_WIDTH = $clog2(WORDS)
+    parameter int unsigned WORDS = 128,
+    parameter int unsigned WIDTH = 64,
+    localparam int unsigned ADDR_WIDTH = $clog2(WORDS)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  we_i,
-  input  logic [ADDR_WIDTH-1:0] waddr_i,
-  input  logic [WIDTH-1:0]      wdata_i,
-  input  logic [WIDTH-1:0]      wmask_i,
-  input  logic                  re_i,
-  input  logic [ADDR_WIDTH-1:0] raddr_i,
-  output logic [WIDTH-1:0]      rdata_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  we_i,
+    input  logic [ADDR_WIDTH-1:0] waddr_i,
+    input  logic [     WIDTH-1:0] wdata_i,
+    input  logic [     WIDTH-1:0] wmask_i,
+    input  logic                  re_i,
+    input  logic [ADDR_WIDTH-1:0] raddr_i,
+    output logic [     WIDTH-1:0] rdata_o
 );
 
   // The macro branch is selected by the synthesis flow with its own define.
@@ -31,19 +31,19 @@ module agl_ram_1r1w #(
   // Words beyond one macro go to further rows, and the read row is selected
   // with the registered address. Padding columns are never written.
 
-  localparam int unsigned MACRO_WORDS      = 128;
-  localparam int unsigned MACRO_WIDTH      = 64;
+  localparam int unsigned MACRO_WORDS = 128;
+  localparam int unsigned MACRO_WIDTH = 64;
   localparam int unsigned MACRO_ADDR_WIDTH = $clog2(MACRO_WORDS);
-  localparam int unsigned COLUMNS          = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int unsigned ROWS             = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
-  localparam int unsigned PAD_WIDTH        = COLUMNS * MACRO_WIDTH;
+  localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned ROWS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
+  localparam int unsigned PAD_WIDTH = COLUMNS * MACRO_WIDTH;
 
-  logic [PAD_WIDTH-1:0]        wdata_pad;
-  logic [PAD_WIDTH-1:0]        wmask_pad;
+  logic [       PAD_WIDTH-1:0] wdata_pad;
+  logic [       PAD_WIDTH-1:0] wmask_pad;
   logic [MACRO_ADDR_WIDTH-1:0] waddr_macro;
   logic [MACRO_ADDR_WIDTH-1:0] raddr_macro;
-  logic [PAD_WIDTH-1:0]        row_rdata [ROWS];
-  logic                        row_we    [ROWS];
+  logic [       PAD_WIDTH-1:0] row_rdata   [ROWS];
+  logic                        row_we      [ROWS];
 
   assign wdata_pad = PAD_WIDTH'(wdata_i);
   assign wmask_pad = PAD_WIDTH'(wmask_i);
@@ -77,15 +77,15 @@ module agl_ram_1r1w #(
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column
       fakeregfile_128x64 u_macro (
-        .rclk     (clk_i),
-        .ren_in   (re_i),
-        .raddr_in (raddr_macro),
-        .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-        .wclk     (clk_i),
-        .wen_in   (row_we[r]),
-        .waddr_in (waddr_macro),
-        .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-        .wmask_in (wmask_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
+          .rclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_macro),
+          .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wclk     (clk_i),
+          .wen_in   (row_we[r]),
+          .waddr_in (waddr_macro),
+          .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wmask_in (wmask_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
       );
     end
   end
@@ -95,7 +95,7 @@ module agl_ram_1r1w #(
   // Behavioural array. A read of the word written in the same cycle is
   // undefined on the macro, so the model returns X for it.
 
-  logic [WIDTH-1:0] mem_q [WORDS];
+  logic [WIDTH-1:0] mem_q[WORDS];
 
   always_ff @(posedge clk_i) begin
     if (we_i) begin

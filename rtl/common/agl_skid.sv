@@ -5,16 +5,16 @@
 `include "agl_assert.svh"
 
 module agl_skid #(
-  parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             valid_i,
-  output logic             ready_o,
-  input  logic [WIDTH-1:0] data_i,
-  output logic             valid_o,
-  input  logic             ready_i,
-  output logic [WIDTH-1:0] data_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             valid_i,
+    output logic             ready_o,
+    input  logic [WIDTH-1:0] data_i,
+    output logic             valid_o,
+    input  logic             ready_i,
+    output logic [WIDTH-1:0] data_o
 );
 
   logic             main_valid_q;
@@ -28,9 +28,9 @@ module agl_skid #(
   assign out_fire = valid_o && ready_i;
 
   // Ready is the registered emptiness of the skid entry
-  assign ready_o = !skid_valid_q;
-  assign valid_o = main_valid_q;
-  assign data_o  = main_data_q;
+  assign ready_o  = !skid_valid_q;
+  assign valid_o  = main_valid_q;
+  assign data_o   = main_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -195,8 +195,11 @@ module agl_iocb
   // merge
   logic         merge_done_valid;
   merge_done_t  merge_done;
+  // Merge-engine signals are unused in builds without merge
+  /* verilator lint_off UNUSEDSIGNAL */
   wr_trk_t      gdata_trk;
   logic         gdata_live;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // fabric engine, unit side
   logic         wreq_valid;
@@ -244,8 +247,10 @@ module agl_iocb
   logic         ord_wmask_re;
   wr_trk_t      ord_wmask_raddr;
   /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         mrg_wmask_re;
   wr_trk_t      mrg_wmask_raddr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         wmask_re;
   wr_trk_t      wmask_raddr;
   line_mask_t   wmask_rdata;
