@@ -30,5 +30,6 @@ check() {
 status=0
 check msg_base   "$root/iocb_msg.m"  0 1 || status=1
 check msg_faults "$root/iocb_msg.m"  1 0 || status=1
+check pipe       "$root/iocb_pipe.m" 0 0 || status=1
 
 exit $status
