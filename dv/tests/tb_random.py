@@ -49,11 +49,12 @@ def pick_strobes(rng):
     return lambda index, lanes: 0 if rng.random() < 0.7 else lanes
 
 
-@cocotb.test()
-async def random_mixed(dut):
-    seed = cocotb.RANDOM_SEED
-    home = HomeConfig(grant_latency=(2, 100), read_latency=(2, 100), comp_latency=(2, 60))
-    env = Env(dut, seed=seed, home=home, writer="raw", max_cycles=150_000)
+def pool_lines():
+    return [(BASE + page * PAGE) // 64 + index for page in range(3) for index in range(8)]
+
+
+async def run_random(dut, home):
+    env = Env(dut, seed=cocotb.RANDOM_SEED, home=home, writer="raw", max_cycles=150_000)
     await env.start()
     env.backpressure(b_busy=0.3, r_busy=0.3)
     rng = env.rng
@@ -76,7 +77,26 @@ async def random_mixed(dut):
     for item in pending:
         await item.wait()
     await env.finish(limit=40_000)
-    env.log.info("random_mixed: %d writes, %d reads, %d lines",
+    env.log.info("%d writes, %d reads, %d lines",
                  len(env.ref.writes), len(env.ref.reads), len(env.ref.lines))
     if len(env.ref.lines) < 200:
         raise AssertionError(f"only {len(env.ref.lines)} lines reached the bridge")
+    return env
+
+
+@cocotb.test()
+async def random_mixed(dut):
+    home = HomeConfig(grant_latency=(2, 100), read_latency=(2, 100), comp_latency=(2, 60))
+    await run_random(dut, home)
+
+
+@cocotb.test()
+async def random_snoop_retry(dut):
+    home = HomeConfig(grant_latency=(2, 100), read_latency=(2, 100), comp_latency=(2, 60),
+                      snoop_rate=0.05, same_cycle_snoop_rate=0.05, retry_rate=0.05,
+                      phantom_rate=0.02, phantom_lines=pool_lines(), enforce_snoop_bound=True)
+    env = await run_random(dut, home)
+    stats = env.home.stats
+    if not (stats["snoops"] and stats["retries"] and stats["cancels"]):
+        raise AssertionError(f"snoops {stats['snoops']}, retries {stats['retries']} and "
+                             f"cancels {stats['cancels']} must all occur")

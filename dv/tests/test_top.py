@@ -18,6 +18,9 @@ TB_DIR = ROOT / "dv" / "tb"
 TEST_DIR = ROOT / "dv" / "tests"
 BUILD_DIR = ROOT / "build" / "dv"
 
+# RTL may be taken from another tree (a snapshot of a commit, for example)
+RTL_ROOT = Path(os.environ.get("AGL_RTL_ROOT", ROOT))
+
 # The machine is shared, so builds stay at two jobs
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 
@@ -25,10 +28,14 @@ cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 # Builds
 # ============================================================================
 
+SMALL = {"WR_TRACKERS": 32, "RD_TRACKERS": 32, "LINE_RECORDS": 64, "B_SLOTS": 64, "AR_QUEUE": 32}
+
+# The full-size build compiles slowly, so most tests run on reduced sizes
 BUILDS = {
-    "default":    {"MERGE_EN": 1, "RELAXED_EN": 1},
-    "no_merge":   {"MERGE_EN": 0, "RELAXED_EN": 1},
-    "no_relaxed": {"MERGE_EN": 1, "RELAXED_EN": 0},
+    "default":          {"MERGE_EN": 1, "RELAXED_EN": 1},
+    "small":            {**SMALL, "MERGE_EN": 1, "RELAXED_EN": 1},
+    "small_no_merge":   {**SMALL, "MERGE_EN": 0, "RELAXED_EN": 1},
+    "small_no_relaxed": {**SMALL, "MERGE_EN": 1, "RELAXED_EN": 0},
 }
 
 # ============================================================================
@@ -60,12 +67,18 @@ DIRECTED = [
 
 CASES = (
     [("tb_directed", name, "default", 1) for name in DIRECTED]
-    + [("tb_directed", name, "no_merge", 2) for name in
-       ("strobe_patterns", "axsize_sweep", "same_line_chain", "read_behind_strict_write")]
-    + [("tb_directed", name, "no_relaxed", 3) for name in ("relaxed_passes_strict",)]
-    + [("tb_random", "random_mixed", "default", seed) for seed in (11, 12)]
-    + [("tb_random", "random_mixed", "no_merge", 13)]
-    + [("tb_random", "random_mixed", "no_relaxed", 14)]
+    + [("tb_directed", name, "small", 4) for name in DIRECTED]
+    + [("tb_directed", name, "small_no_merge", 2) for name in
+       ("strobe_patterns", "axsize_sweep", "same_line_chain", "read_behind_strict_write",
+        "unaligned_first_beats", "wrap_bursts")]
+    + [("tb_directed", name, "small_no_relaxed", 3) for name in
+       ("relaxed_passes_strict", "strict_never_passes", "read_behind_strict_write")]
+    + [("tb_random", "random_mixed", "default", 11),
+       ("tb_random", "random_mixed", "small", 12),
+       ("tb_random", "random_mixed", "small_no_merge", 13),
+       ("tb_random", "random_mixed", "small_no_relaxed", 14),
+       ("tb_random", "random_snoop_retry", "small", 15),
+       ("tb_random", "random_snoop_retry", "small_no_merge", 16)]
     + [("tb_perf", "write_throughput", "default", 21),
        ("tb_perf", "read_throughput", "default", 22)]
 )
@@ -78,7 +91,7 @@ def file_list(path):
     """Every source named by a Verilator file list, nested lists included."""
     files = [path]
     for line in path.read_text().split():
-        word = line.replace("${AGL_ROOT}", str(ROOT))
+        word = line.replace("${AGL_ROOT}", str(RTL_ROOT))
         if word.startswith("+incdir+"):
             folder = Path(word[len("+incdir+"):])
             files += sorted(folder.glob("*.svh"))
@@ -91,9 +104,9 @@ def file_list(path):
 
 @functools.lru_cache(maxsize=None)
 def build(name):
-    os.environ["AGL_ROOT"] = str(ROOT)
+    os.environ["AGL_ROOT"] = str(RTL_ROOT)
     runner = get_runner("verilator")
-    sources = file_list(ROOT / "rtl" / "agl_iocb.f") + [TB_DIR / "agl_iocb_tb.sv"]
+    sources = file_list(RTL_ROOT / "rtl" / "agl_iocb.f") + [TB_DIR / "agl_iocb_tb.sv"]
     binary = BUILD_DIR / name / "agl_iocb_tb"
     stamp = BUILD_DIR / name / "sources.txt"
     listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources)
@@ -105,7 +118,7 @@ def build(name):
         "--x-initial", "unique",
         "--x-assign", "unique",
         "-Wno-fatal",
-        "-f", str(ROOT / "rtl" / "agl_iocb.f"),
+        "-f", str(RTL_ROOT / "rtl" / "agl_iocb.f"),
     ]
     if os.environ.get("WAVES") == "1":
         build_args += ["--trace-depth", "1"]
