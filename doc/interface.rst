@@ -831,3 +831,153 @@ reads on 16 IDs, 100-cycle data latency                                     at l
 
 The mix target holds for bursts of 1 to 64 full lines and for single-line
 transfers.
+
+12. Protocol Models
+===================
+
+12.1 Message model
+------------------
+
+The grant, cancel, retry and snoop protocol is checked with rumur on a
+message model of two bridges, one home with two grant resources and three
+lines. Each lane is a queue. REQ.W, RSP.S and DAT.O are separate queues with
+no order between them. SNP and RSP.A (with ``GRANT_DATA``) from the home to
+one bridge share one ordered queue, which is the order that rule 3 needs. A
+message that its receiver does not expect in its current state is an error.
+The home follows section 3.6, and a phantom agent can read or write a line
+through it.
+
+The model checks the properties below in every reachable state, and checks
+that the drained state stays reachable from every state, which finds both
+deadlock and livelock.
+
+* At most one live grant per line across both bridges.
+* A strict ``COMMIT`` reaches the home after every older ``COMMIT`` of its
+  bridge, and after every older write has retired.
+* A read returns data no older than every strict write to its line accepted
+  before it.
+* The home copy equals the newest data unless a phantom holds the line
+  modified, and a phantom's shared copy is never stale.
+* A merged partial line is committed over current grant data.
+* Without any error every write commits exactly once, and every record,
+  credit grant and home resource is returned.
+
+The model runs in two configurations, because one configuration with every
+event exceeds five minutes. The base configuration has the phantom agent and a
+read. The fault configuration has one ``ERROR``, timeout or spurious
+``RETRY`` per run and one containment clear, and no phantom agent or read.
+
+12.2 Decisions made for the models
+----------------------------------
+
+Writing the message model needed the decisions below. They are part of this
+specification.
+
+* A failed line whose credited reissue has not been sent returns that credit
+  grant as ``CRD_RETURN``.
+* A line that fails only because it lies in the containment window does not
+  open the window again.
+* A request waiting for a credit grant does not age towards a timeout.
+* The home may hold a request at the head of REQ.W or REQ.R while it waits for
+  a snoop. It never holds DAT.O or RSP.S.
+* While any credit grant is owed, the home answers requests that are not
+  credited with ``RETRY``, so that a freed resource goes to the credit grant.
+* The home snoops a bridge for its own ``READ`` when that bridge holds the
+  line's grant, and after ``RELEASED`` waits for the ``COMMIT`` before it
+  reads, because REQ.R and DAT.O are not ordered.
+* The home has at most one snoop outstanding per line and bridge, so the snoop
+  tag can name the line's snoop.
+
+12.3 Pipeline model
+-------------------
+
+A second rumur model steps the bridge's record pipeline one clock cycle per
+rule, with three records, two lines and four accepted lines. Each cycle
+chooses its inputs: a new line, a snoop on a granted line, one grant and one
+``COMP``. The model holds the record table, the two lookup stages, the
+decision stage with its lock, the forced-commit flag and the commit selection,
+and applies them in the order of the hardware. It has only the stalls and
+bypasses of sections 4.2 and 6. The lookup sees records written during it, and
+drops a hit on a record that ends during it. It checks one live grant per
+line, that no record waits on a freed record, strict commit order, that a
+forced commit leaves in the cycle after its decision, and that the pipeline
+always drains. All writes are strict, and credits, retries, merges and faults
+are left to the message model.
+
+12.4 Results
+------------
+
+The models are run by ``make model`` through the script beside them. The
+figures below were measured on a shared machine. Neither configuration of the
+message model finishes within five minutes yet, so its checks are undecided
+and the model must be cut further. An earlier, larger form of the base
+configuration found an error in the model's own read check, which had
+required a read of another line to wait for the home to apply a ``COMMIT``.
+The check now applies to the read's own line only.
+
+================================== ================================ =========== ============================ =========================================
+Run                                States                           Rules fired Time                         Result
+================================== ================================ =========== ============================ =========================================
+message model, base configuration  6,050,000 explored, not finished 11,158,004  stopped at 300 s             undecided, no error found before the stop
+message model, fault configuration 3,130,000 explored, not finished 10,419,949  stopped at 280 s, one thread undecided, no error found before the stop
+pipeline model                     42,352                           157,912     5 s                          pass
+================================== ================================ =========== ============================ =========================================
+
+The message model leaves out the items below, to finish within five minutes.
+
+* Every write is one line of its own AXI transaction, so B slots, bursts and
+  zero-mask lines are absent.
+* Each bridge makes two writes. Only the second write of bridge 0 may be
+  relaxed or partial, and the first writes go to line 0 (bridge 0) and to
+  line 0 or 1 (bridge 1).
+* Only bridge 0 reads, once, from line 0 or 2, and the phantom agent acts once
+  on line 0.
+* Each lane holds one message, and link credits are the room in a lane.
+* The retry limit is one, ``COMP`` with error and poison are absent, and at
+  most one fault and one containment clear occur per run.
+
+12.5 Review faults in the models
+--------------------------------
+
+Each review fix was removed in a copy of a model to show that the model
+catches it. These copies are deliberate test faults and are not part of the
+product. The results are listed below.
+
+========================================================= ======== =========================================================
+Fix removed                                               Model    Result
+========================================================= ======== =========================================================
+finding 1, drop a hit on a record that ends during lookup pipeline fails, a record waits on a freed record after five cycles
+findings 2, 3, 4 and 8, second review cases 2 and 4       message  copies written, not yet run
+========================================================= ======== =========================================================
+
+13. Test Plan
+=============
+
+Each case below is a directed top-level test. The first group comes from the
+model runs and the review, and the second from the corner cases of the
+requirements.
+
+====================================== ====================================================================================================== =========================================================================
+Test                                   Stimulus                                                                                               Check
+====================================== ====================================================================================================== =========================================================================
+test_same_line_write_meets_comp        write A to line X commits, write C to X is accepted so that its second lookup cycle meets A's ``COMP`` C commits after A, no hang
+test_snoop_same_cycle_as_grant         snoop a line in the cycle its grant arrives, for the head and for a younger strict line                head forced commit and ``RELEASED``, younger ``CANCELLED`` and re-request
+test_snoop_rsps_starved                hold RSP.S credits at zero during a snoop that cancels, while the re-request is sent                   the home model sees no request before ``CANCELLED``, one owner
+test_snoop_meets_queued_cancel         containment cancels a granted line while REQ.W credits are zero, then snoop it                         one ``CANCELLED``, no ``CANCEL`` sent
+test_two_bridge_resource_split         two home resources, head retried while younger strict writes hold both                                 the home reclaims by snoop, both streams drain
+test_read_same_line_races_commit       home delays DAT.O while a read of the same line arrives after the strict write committed               read data includes the write
+test_phantom_dirty_lines_random        phantom agents hold lines modified, random grants and snoops                                           final memory and reads match the model
+test_full_empty_full_same_line         full, all-zero-strobe and full writes to one line                                                      commits in order, no early request
+test_error_then_same_line_write        ``ERROR``, retry limit and timeout, each followed by a write to the same line                          the second write commits
+test_contain_clear_with_writes_waiting fail a strict write, clear containment while older strict writes and reads wait                        window outcome of section 8.3
+test_relaxed_fail_then_strict_flag     a relaxed write fails, a strict flag write follows                                                     the flag gets SLVERR and is not committed
+test_contain_retried_line              containment fails a line waiting for a credit grant                                                    its record ends, the credit grant goes back as ``CRD_RETURN``
+test_read_after_contain_clear          reads after the clear with no new strict write                                                         OKAY
+test_fixed_write_then_read             FIXED write then a read                                                                                B SLVERR, the read completes
+test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change nothing
+test_reset_skew_credits                the peer leaves reset cycles before or after the bridge                                                every lane gets its full credits
+test_head_retry_with_younger_grants    retry the head while younger writes hold grants                                                        order kept, head commits after its credit grant
+test_wrap_aliases_partial_write        WRAP burst returning to a line with a partial write in flight                                          chain order, merged bytes correct
+test_read_behind_strict_under_snoops   a read behind a strict write to another line under heavy snooping                                      read waits for the write, no snoop over 24 cycles
+test_reset_under_traffic               reset in mid-traffic, then access in the first cycle after reset                                       no transfer in reset, clean restart
+====================================== ====================================================================================================== =========================================================================
