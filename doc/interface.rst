@@ -915,13 +915,13 @@ configuration found an error in the model's own read check, which had
 required a read of another line to wait for the home to apply a ``COMMIT``.
 The check now applies to the read's own line only.
 
-================================== ================================ =========== ============================ =========================================
-Run                                States                           Rules fired Time                         Result
-================================== ================================ =========== ============================ =========================================
-message model, base configuration  6,050,000 explored, not finished 11,158,004  stopped at 300 s             undecided, no error found before the stop
-message model, fault configuration 3,130,000 explored, not finished 10,419,949  stopped at 280 s, one thread undecided, no error found before the stop
-pipeline model                     42,352                           157,912     5 s                          pass
-================================== ================================ =========== ============================ =========================================
+================================== ================================ =========== ========================================== =========================================
+Run                                States                           Rules fired Time                                       Result
+================================== ================================ =========== ========================================== =========================================
+message model, base configuration  6,050,000 explored, not finished 11,158,004  stopped at 300 s                           undecided, no error found before the stop
+message model, fault configuration 3,130,000 explored, not finished 10,419,949  stopped at 280 s, one thread, earlier form undecided, no error found before the stop
+pipeline model                     42,352                           157,912     5 s                                        pass
+================================== ================================ =========== ========================================== =========================================
 
 The message model leaves out the items below, to finish within five minutes.
 
