@@ -14,7 +14,9 @@ in it and were given only the requirements and the plan. Each finding below
 comes with a failing case. Severity is high where the case loses or corrupts
 data, hangs the bridge or misses a target, and medium otherwise. The protocol
 models are described in section 12 of the interface specification. Tests
-marked planned do not exist yet.
+marked planned do not exist yet. The message model has not yet finished a
+run within five minutes, so the rows that name it are not covered until it
+does. The pipeline model passes.
 
 === ============================================================================================================================================================================================================================== ======== ================================================================================================================================================================= ======================================================================================
 No. Failing case                                                                                                                                                                                                                   Severity Fix                                                                                                                                                               Covered by
