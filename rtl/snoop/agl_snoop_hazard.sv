@@ -8,6 +8,7 @@ module agl_snoop_hazard
   import agl_pkg::*;
   import agl_fabric_pkg::*;
   import agl_csr_pkg::*;
+  import agl_snoop_pkg::*;
 #(
     parameter int unsigned LINE_RECORDS = 256,
     parameter int unsigned WR_TRACKERS  = 128,
@@ -83,62 +84,20 @@ module agl_snoop_hazard
   localparam int unsigned CAM_BANKS = 4;
   localparam int unsigned SNP_SLOTS = 4;
   localparam int unsigned SNP_COUNT_BITS = $clog2(SNP_SLOTS + 1);
-  localparam int unsigned ERR_KINDS = 4;
-  localparam int unsigned TIMEOUT_AGE = 2;
-
-  // End ports, one record each per cycle
-  localparam int unsigned END_COMP = 0;
-  localparam int unsigned END_RSPA = 1;
-  localparam int unsigned END_LIMIT = 2;
-  localparam int unsigned END_CANCEL = 3;
-  localparam int unsigned END_RETIRE = 4;
-  localparam int unsigned END_SNOOP = 5;
-  localparam int unsigned END_CHAIN = 6;
-  localparam int unsigned END_TIMEOUT = 7;
-  localparam int unsigned END_PORTS = 8;
 
   typedef logic [REC_BITS-1:0] rec_sel_t;
   typedef logic [LINE_RECORDS-1:0] rec_vec_t;
   typedef logic [TRK_BITS-1:0] trk_sel_t;
-  typedef logic [WR_TRACKERS-1:0] trk_vec_t;
-  typedef logic [TIMEOUT_AGE-1:0] tout_age_t;
-  typedef logic [ERR_KINDS-1:0] err_kinds_t;
-
-  typedef enum logic [3:0] {
-    REC_FREE          = 4'd0,
-    REC_LOOKUP        = 4'd1,
-    REC_WAIT          = 4'd2,
-    REC_IDLE          = 4'd3,
-    REC_QUEUED        = 4'd4,
-    REC_REQUEST       = 4'd5,
-    REC_RETRIED       = 4'd6,
-    REC_GRANTED       = 4'd7,
-    REC_COMMITTED     = 4'd8,
-    REC_CANCEL_QUEUED = 4'd9,
-    REC_CANCEL_SENT   = 4'd10,
-    REC_DONE_WAIT     = 4'd11
-  } rec_state_e;
 
   // Reduced builds leave the upper index bits at zero
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic rec_sel_t rec_sel(rec_idx_t idx);
     return idx[REC_BITS-1:0];
   endfunction
-
-  function automatic trk_sel_t trk_sel(wr_trk_t trk);
-    return trk[TRK_BITS-1:0];
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic rec_vec_t rec_onehot(logic valid, rec_sel_t idx);
     rec_vec_t vec;
-    vec      = '0;
-    vec[idx] = valid;
-    return vec;
-  endfunction
-
-  function automatic trk_vec_t trk_onehot(logic valid, trk_sel_t idx);
-    trk_vec_t vec;
     vec      = '0;
     vec[idx] = valid;
     return vec;
@@ -150,48 +109,24 @@ module agl_snoop_hazard
 
   // Record table
   rec_state_e                      state_q             [LINE_RECORDS];
-  rec_state_e                      state_d             [LINE_RECORDS];
   wr_trk_t                         trk_q               [LINE_RECORDS];
   bslot_t                          bslot_q             [LINE_RECORDS];
   axi_id_t                         id_q                [LINE_RECORDS];
   age_t                            age_q               [LINE_RECORDS];
-  rec_sel_t                        succ_q              [LINE_RECORDS];
-  rec_sel_t                        succ_d              [LINE_RECORDS];
-  tout_age_t                       tage_q              [LINE_RECORDS];
-  tout_age_t                       tage_d              [LINE_RECORDS];
   err_kinds_t                      err_pend_q          [LINE_RECORDS];
-  err_kinds_t                      err_pend_d          [LINE_RECORDS];
   rec_vec_t                        full_q;
-  rec_vec_t                        empty_q;
   rec_vec_t                        tail_q;
-  rec_vec_t                        tail_d;
-  rec_vec_t                        pred_q;
-  rec_vec_t                        pred_d;
-  rec_vec_t                        succ_valid_q;
-  rec_vec_t                        succ_valid_d;
   rec_vec_t                        linked_q;
-  rec_vec_t                        linked_d;
   rec_vec_t                        credited_q;
-  rec_vec_t                        credited_d;
   rec_vec_t                        poison_q;
-  rec_vec_t                        poison_d;
   rec_vec_t                        merging_q;
-  rec_vec_t                        merging_d;
   rec_vec_t                        pend_q;
-  rec_vec_t                        pend_d;
   rec_vec_t                        gpend_q;
-  rec_vec_t                        gpend_d;
   rec_vec_t                        release_q;
-  rec_vec_t                        release_d;
   rec_vec_t                        late_q;
-  rec_vec_t                        late_d;
-  trk_vec_t                        fail_pend_q;
-  trk_vec_t                        fail_pend_d;
-
-  // State classes
+  logic       [   WR_TRACKERS-1:0] fail_pend_q;
   rec_vec_t                        live_vec;
   rec_vec_t                        owner_vec;
-  rec_vec_t                        chain_done_vec;
   rec_vec_t                        err_any_vec;
 
   // Record pool
@@ -242,15 +177,12 @@ module agl_snoop_hazard
 
   // Inbound events
   rec_sel_t                        rspa_rec;
-  logic                            rspa_write;
-  logic                            rspa_expected;
   logic                            grant_event;
   logic                            late_grant;
   logic                            retry_event;
   logic                            error_event;
   logic                            late_close;
   rec_sel_t                        dati_rec;
-  logic                            gdata_write;
   logic                            gdata_event;
   logic                            late_gdata;
   rec_sel_t                        rspc_rec;
@@ -266,74 +198,36 @@ module agl_snoop_hazard
   logic                            retire_end;
   rec_vec_t                        retire_mask;
 
-  // Request queue
-  rec_vec_t                        wreq_req;
-  rec_vec_t                        wreq_gnt;
+  // Request queue and grant delivery
+  rec_vec_t                        hold_vec;
   rec_sel_t                        wreq_idx;
   logic                            wreq_pick;
   logic                            wreq_load;
-  logic                            wreq_fire;
+  logic                            cancel_sent;
   line_addr_t                      wreq_addr;
-  logic                            wreq_valid_q;
-  wreq_t                           wreq_q;
-
-  // Grant delivery
-  rec_vec_t                        grant_req;
-  rec_vec_t                        grant_gnt;
   rec_sel_t                        grant_idx;
   logic                            grant_pick;
 
   // Timeouts
-  rec_vec_t                        tout_req;
-  rec_vec_t                        tout_gnt;
   rec_sel_t                        tout_idx;
-  logic                            tout_pick;
-  logic                            tout_conflict;
   logic                            tout_fire;
   rec_state_e                      tout_state;
 
-  // Chain release
-  rec_vec_t                        chain_gnt;
+  // Ends
   rec_sel_t                        chain_idx;
   logic                            chain_pick;
-
-  // Ends and wakes
   logic       [     END_PORTS-1:0] end_valid;
   rec_sel_t                        end_rec             [   END_PORTS];
   rec_vec_t                        end_vec;
-  rec_vec_t                        wake_vec;
 
-  // Fail, bdone and error outputs
-  trk_vec_t                        fail_req;
-  trk_vec_t                        fail_gnt;
+  // Output pickers
   trk_sel_t                        fail_idx;
   logic                            fail_pick;
-  logic                            bdone_valid_q;
-  bdone_t                          bdone_q;
-  rec_vec_t                        err_gnt;
   rec_sel_t                        err_idx;
   logic                            err_pick;
   err_kinds_t                      err_kinds;
-  err_type_e                       err_kind;
   line_addr_t                      err_addr;
-  logic                            err_valid_q;
-  err_event_t                      err_q;
   logic                            idle_q;
-
-  // ==========================================================================
-  // State classes
-  // ==========================================================================
-
-  always_comb begin
-    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-      live_vec[r] = (state_q[r] != REC_FREE);
-      owner_vec[r]      = (state_q[r] == REC_REQUEST) || (state_q[r] == REC_GRANTED) ||
-          (state_q[r] == REC_COMMITTED) || (state_q[r] == REC_CANCEL_QUEUED) ||
-          (state_q[r] == REC_CANCEL_SENT);
-      chain_done_vec[r] = (state_q[r] == REC_DONE_WAIT) && !pred_q[r];
-      err_any_vec[r] = |err_pend_q[r];
-    end
-  end
 
   // ==========================================================================
   // Record pool
@@ -445,18 +339,6 @@ module agl_snoop_hazard
   assign line_decide  = lk_valid_q && !lk_snoop_q;
   assign snoop_lookup = lk_valid_q && lk_snoop_q;
 
-  // Line record fields
-  always_ff @(posedge clk_i) begin
-    if (line_fire) begin
-      trk_q[line_rec]   <= line_i.trk;
-      bslot_q[line_rec] <= line_i.bslot;
-      id_q[line_rec]    <= line_i.id;
-      age_q[line_rec]   <= line_i.age;
-      full_q[line_rec]  <= &line_i.mask;
-      empty_q[line_rec] <= !(|line_i.mask) || line_i.rejected;
-    end
-  end
-
   // ==========================================================================
   // Snoop decision stage
   // ==========================================================================
@@ -526,190 +408,179 @@ module agl_snoop_hazard
   // ==========================================================================
   // Inbound events
   // ==========================================================================
-  // A record without links is an orphan. Its late response only closes it.
 
-  assign rspa_rec = rec_sel(rspa_i.tag[REC_WIDTH-1:0]);
-  assign rspa_write = rspa_valid_i && !tag_is_rd(rspa_i.tag);
-  assign rspa_expected = rspa_write && (state_q[rspa_rec] == REC_REQUEST);
-  assign grant_event = rspa_expected && (rspa_i.op == RSPA_GRANT) && linked_q[rspa_rec];
-  assign late_grant = rspa_expected && (rspa_i.op == RSPA_GRANT) && !linked_q[rspa_rec];
-  assign retry_event = rspa_expected && (rspa_i.op == RSPA_RETRY) && linked_q[rspa_rec];
-  assign error_event = rspa_expected && (rspa_i.op == RSPA_ERROR) && linked_q[rspa_rec];
-  assign late_close    = rspa_expected && !linked_q[rspa_rec] &&
-      ((rspa_i.op == RSPA_RETRY) || (rspa_i.op == RSPA_ERROR));
+  agl_snoop_inbound #(
+      .LINE_RECORDS(LINE_RECORDS),
+      .MERGE_EN    (MERGE_EN)
+  ) u_inbound (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .state_i        (state_q),
+      .trk_i          (trk_q),
+      .linked_i       (linked_q),
+      .late_i         (late_q),
+      .rspa_valid_i   (rspa_valid_i),
+      .rspa_i         (rspa_i),
+      .rspc_valid_i   (rspc_valid_i),
+      .rspc_i         (rspc_i),
+      .dati_valid_i   (dati_valid_i),
+      .dati_op_i      (dati_op_i),
+      .dati_tag_i     (dati_tag_i),
+      .reissue_valid_i(reissue_valid_i),
+      .reissue_tag_i  (reissue_tag_i),
+      .limit_valid_i  (limit_valid_i),
+      .limit_tag_i    (limit_tag_i),
+      .retire_valid_i (retire_valid_i),
+      .retire_i       (retire_i),
+      .retire_absorb_i(retire_absorb),
+      .snoop_valid_i  (s2_valid_q),
+      .snoop_rec_i    (s2_rec_q),
+      .rspa_rec_o     (rspa_rec),
+      .grant_o        (grant_event),
+      .late_grant_o   (late_grant),
+      .retry_o        (retry_event),
+      .error_o        (error_event),
+      .late_close_o   (late_close),
+      .dati_rec_o     (dati_rec),
+      .gdata_o        (gdata_event),
+      .late_gdata_o   (late_gdata),
+      .gdata_trk_o    (gdata_trk_o),
+      .rspc_rec_o     (rspc_rec),
+      .comp_o         (comp_event),
+      .comp_linked_o  (comp_linked),
+      .limit_rec_o    (limit_rec),
+      .limit_o        (limit_event),
+      .reissue_rec_o  (reissue_rec),
+      .reissue_o      (reissue_event),
+      .retire_rec_o   (retire_rec),
+      .retire_match_o (retire_match),
+      .retire_commit_o(retire_commit),
+      .retire_end_o   (retire_end),
+      .retire_mask_o  (retire_mask),
+      .timeout_fire_o (tout_fire),
+      .timeout_rec_o  (tout_idx),
+      .timeout_state_o(tout_state)
+  );
 
-  assign dati_rec = rec_sel(dati_tag_i[REC_WIDTH-1:0]);
-  assign gdata_write = MERGE_EN && dati_valid_i && (dati_op_i == DATI_GRANT_DATA) && !tag_is_rd(
-      dati_tag_i
-  ) && (state_q[dati_rec] == REC_REQUEST);
-  assign gdata_event = gdata_write && linked_q[dati_rec];
-  assign late_gdata = gdata_write && !linked_q[dati_rec];
-  assign gdata_trk_o = trk_q[dati_rec];
   assign gdata_live_o = gdata_event;
 
-  assign rspc_rec = rec_sel(rspc_i.tag[REC_WIDTH-1:0]);
-  assign comp_event = rspc_valid_i && !tag_is_rd(
-      rspc_i.tag
-  ) && (state_q[rspc_rec] == REC_COMMITTED);
-  assign comp_linked = comp_event && linked_q[rspc_rec];
-
-  // The limit may come with the RETRY that crossed it
-  assign limit_rec = rec_sel(limit_tag_i[REC_WIDTH-1:0]);
-  assign limit_event = limit_valid_i && !tag_is_rd(
-      limit_tag_i
-  ) && linked_q[limit_rec] &&
-      ((state_q[limit_rec] == REC_RETRIED) || (state_q[limit_rec] == REC_REQUEST));
-
-  assign reissue_rec = rec_sel(reissue_tag_i[REC_WIDTH-1:0]);
-  assign reissue_event = reissue_valid_i && !tag_is_rd(
-      reissue_tag_i
-  ) && linked_q[reissue_rec] && !(limit_event && (limit_rec == reissue_rec)) &&
-      ((state_q[reissue_rec] == REC_RETRIED) || (retry_event && (rspa_rec == reissue_rec)));
-
-  // A retirement counts only for the record that still links its tracker,
-  // because a timed-out or failed record may already have been reused.
-  assign retire_rec = rec_sel(retire_i.rec);
-  assign retire_match  = retire_valid_i && linked_q[retire_rec] &&
-      (trk_q[retire_rec] == retire_i.trk) && (state_q[retire_rec] != REC_FREE);
-  assign retire_commit = !retire_i.no_traffic && !retire_i.failed;
-  assign retire_mask = rec_onehot(retire_valid_i, retire_rec);
-
-  always_comb begin
-    retire_end = 1'b0;
-    if (retire_match && !retire_commit) begin
-      case (state_q[retire_rec])
-        REC_IDLE, REC_QUEUED, REC_RETRIED: retire_end = 1'b1;
-        REC_GRANTED:                       retire_end = retire_absorb;
-        default:                           retire_end = 1'b0;
-      endcase
-    end
-    if ((error_event && (rspa_rec == retire_rec)) || (limit_event && (limit_rec == retire_rec))) begin
-      retire_end = 1'b0;
-    end
-  end
-
   // ==========================================================================
-  // Request queue
-  // ==========================================================================
-  // Pending requests are picked round robin into one output register. A
-  // record that retires or meets a snoop decision this cycle is held back.
-
-  assign wreq_req  = pend_q & ~retire_mask & ~rec_onehot(s2_valid_q, s2_rec_q);
-  assign wreq_load = !wreq_valid_q || wreq_ready_i;
-  assign wreq_fire = wreq_valid_q && wreq_ready_i;
-
-  agl_rr_arb #(
-      .N(LINE_RECORDS)
-  ) u_wreq_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (wreq_req),
-      .advance_i  (wreq_load),
-      .gnt_o      (wreq_gnt),
-      .gnt_idx_o  (wreq_idx),
-      .gnt_valid_o(wreq_pick)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wreq_valid_q <= 1'b0;
-    end else if (wreq_load) begin
-      wreq_valid_q <= wreq_pick;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wreq_load && wreq_pick) begin
-      if (state_q[wreq_idx] == REC_CANCEL_QUEUED) begin
-        wreq_q.kind <= WREQ_CANCEL;
-      end else if (full_q[wreq_idx]) begin
-        wreq_q.kind <= WREQ_GRANT_FULL;
-      end else begin
-        wreq_q.kind <= WREQ_GRANT_PART;
-      end
-      wreq_q.rec      <= rec_idx_t'(wreq_idx);
-      wreq_q.addr     <= wreq_addr;
-      wreq_q.age      <= age_q[wreq_idx];
-      wreq_q.credited <= credited_q[wreq_idx];
-    end
-  end
-
-  assign wreq_valid_o = wreq_valid_q;
-  assign wreq_o       = wreq_q;
-
-  // ==========================================================================
-  // Grant delivery
-  // ==========================================================================
-  // GRANT and GRANT_DATA can land in one cycle, so grants reach the ordering
-  // engine one per cycle through this pick. A grant still waiting here is
-  // cancelled by a snoop without involving the ordering engine.
-
-  assign grant_req    = gpend_q & ~retire_mask & ~rec_onehot(s2_valid_q, s2_rec_q);
-
-  agl_rr_arb #(
-      .N(LINE_RECORDS)
-  ) u_grant_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (grant_req),
-      .advance_i  (1'b1),
-      .gnt_o      (grant_gnt),
-      .gnt_idx_o  (grant_idx),
-      .gnt_valid_o(grant_pick)
-  );
-
-  assign grant_valid_o   = grant_pick;
-  assign grant_o.trk     = trk_q[grant_idx];
-  assign grant_o.merging = merging_q[grant_idx];
-
-  // ==========================================================================
-  // Timeouts
-  // ==========================================================================
-  // One expired record is handled per cycle, and only when no other event
-  // touches it in that cycle.
-
-  assign tout_req        = late_q & linked_q;
-
-  agl_rr_arb #(
-      .N(LINE_RECORDS)
-  ) u_tout_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (tout_req),
-      .advance_i  (tout_fire),
-      .gnt_o      (tout_gnt),
-      .gnt_idx_o  (tout_idx),
-      .gnt_valid_o(tout_pick)
-  );
-
-  assign tout_state = state_q[tout_idx];
-  assign tout_conflict = (rspa_write && (rspa_rec == tout_idx)) ||
-      (dati_valid_i && (dati_rec == tout_idx)) ||
-      rspc_valid_i ||
-      (limit_valid_i && (limit_rec == tout_idx)) ||
-      (reissue_valid_i && (reissue_rec == tout_idx)) ||
-      (retire_valid_i && (retire_rec == tout_idx)) ||
-      (s2_valid_q && (s2_rec_q == tout_idx));
-  assign tout_fire = tout_pick && !tout_conflict;
-
-  // ==========================================================================
-  // Chain release
+  // Record table
   // ==========================================================================
 
-  agl_rr_arb #(
-      .N(LINE_RECORDS)
-  ) u_chain_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (chain_done_vec),
-      .advance_i  (1'b1),
-      .gnt_o      (chain_gnt),
-      .gnt_idx_o  (chain_idx),
-      .gnt_valid_o(chain_pick)
+  agl_snoop_table #(
+      .LINE_RECORDS(LINE_RECORDS),
+      .WR_TRACKERS (WR_TRACKERS)
+  ) u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .timeout_tick_i   (timeout_tick_i),
+      .line_fire_i      (line_fire),
+      .line_rec_i       (line_rec),
+      .line_i           (line_i),
+      .decide_i         (line_decide),
+      .decide_rec_i     (lk_rec_q),
+      .chain_hit_i      (cam_hit),
+      .chain_pred_i     (cam_idx),
+      .request_sent_i   (wreq_load && wreq_pick),
+      .request_rec_i    (wreq_idx),
+      .grant_sent_i     (grant_pick),
+      .grant_rec_i      (grant_idx),
+      .rspa_grant_i     (grant_event),
+      .rspa_late_grant_i(late_grant),
+      .rspa_retry_i     (retry_event),
+      .rspa_error_i     (error_event),
+      .rspa_rec_i       (rspa_rec),
+      .gdata_grant_i    (gdata_event),
+      .gdata_late_i     (late_gdata),
+      .gdata_poison_i   (dati_poison_i),
+      .gdata_rec_i      (dati_rec),
+      .limit_i          (limit_event),
+      .limit_rec_i      (limit_rec),
+      .reissue_i        (reissue_event),
+      .reissue_rec_i    (reissue_rec),
+      .comp_error_i     (comp_linked && (rspc_i.status == COMP_ERROR)),
+      .comp_rec_i       (rspc_rec),
+      .retire_valid_i   (retire_valid_i),
+      .retire_trk_i     (retire_i.trk),
+      .retire_match_i   (retire_match),
+      .retire_commit_i  (retire_commit),
+      .retire_absorb_i  (retire_absorb),
+      .retire_rec_i     (retire_rec),
+      .snoop_requeue_i  (snp_requeue),
+      .snoop_rec_i      (s2_rec_q),
+      .timeout_fire_i   (tout_fire),
+      .timeout_rec_i    (tout_idx),
+      .end_valid_i      (end_valid),
+      .end_rec_i        (end_rec),
+      .release_pick_i   (release_valid),
+      .release_rec_i    (release_idx),
+      .fail_pick_i      (fail_pick),
+      .fail_trk_i       (fail_idx),
+      .err_pick_i       (err_pick),
+      .err_rec_i        (err_idx),
+      .err_kinds_i      (err_kinds),
+      .state_o          (state_q),
+      .trk_o            (trk_q),
+      .bslot_o          (bslot_q),
+      .id_o             (id_q),
+      .age_o            (age_q),
+      .err_pend_o       (err_pend_q),
+      .full_o           (full_q),
+      .tail_o           (tail_q),
+      .linked_o         (linked_q),
+      .credited_o       (credited_q),
+      .poison_o         (poison_q),
+      .merging_o        (merging_q),
+      .pend_o           (pend_q),
+      .gpend_o          (gpend_q),
+      .release_o        (release_q),
+      .late_o           (late_q),
+      .fail_pend_o      (fail_pend_q),
+      .live_o           (live_vec),
+      .owner_o          (owner_vec),
+      .err_any_o        (err_any_vec),
+      .end_vec_o        (end_vec),
+      .chain_pick_o     (chain_pick),
+      .chain_rec_o      (chain_idx)
   );
 
   // ==========================================================================
-  // Ends and wakes
+  // Request queue and grant delivery
+  // ==========================================================================
+
+  assign hold_vec = retire_mask | rec_onehot(s2_valid_q, s2_rec_q);
+
+  agl_snoop_request #(
+      .LINE_RECORDS(LINE_RECORDS)
+  ) u_request (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .state_i       (state_q),
+      .trk_i         (trk_q),
+      .age_i         (age_q),
+      .full_i        (full_q),
+      .credited_i    (credited_q),
+      .merging_i     (merging_q),
+      .pend_i        (pend_q),
+      .gpend_i       (gpend_q),
+      .hold_i        (hold_vec),
+      .request_load_o(wreq_load),
+      .request_pick_o(wreq_pick),
+      .request_rec_o (wreq_idx),
+      .cancel_sent_o (cancel_sent),
+      .request_addr_i(wreq_addr),
+      .wreq_valid_o  (wreq_valid_o),
+      .wreq_ready_i  (wreq_ready_i),
+      .wreq_o        (wreq_o),
+      .grant_pick_o  (grant_pick),
+      .grant_rec_o   (grant_idx),
+      .grant_valid_o (grant_valid_o),
+      .grant_o       (grant_o)
+  );
+
+  // ==========================================================================
+  // End ports
   // ==========================================================================
 
   always_comb begin
@@ -717,7 +588,7 @@ module agl_snoop_hazard
     end_valid[END_COMP]    = comp_event;
     end_valid[END_RSPA]    = error_event || late_close;
     end_valid[END_LIMIT]   = limit_event;
-    end_valid[END_CANCEL]  = wreq_fire && (wreq_q.kind == WREQ_CANCEL);
+    end_valid[END_CANCEL]  = cancel_sent;
     end_valid[END_RETIRE]  = retire_end;
     end_valid[END_SNOOP]   = snp_replace;
     end_valid[END_CHAIN]   = chain_pick;
@@ -727,391 +598,50 @@ module agl_snoop_hazard
     end_rec[END_COMP]      = rspc_rec;
     end_rec[END_RSPA]      = rspa_rec;
     end_rec[END_LIMIT]     = limit_rec;
-    end_rec[END_CANCEL]    = rec_sel(wreq_q.rec);
+    end_rec[END_CANCEL]    = rec_sel(wreq_o.rec);
     end_rec[END_RETIRE]    = retire_rec;
     end_rec[END_SNOOP]     = s2_rec_q;
     end_rec[END_CHAIN]     = chain_idx;
     end_rec[END_TIMEOUT]   = tout_idx;
   end
 
-  always_comb begin
-    end_vec  = '0;
-    wake_vec = '0;
-    for (int unsigned p = 0; p < END_PORTS; p++) begin
-      end_vec = end_vec | rec_onehot(end_valid[p], end_rec[p]);
-      wake_vec = wake_vec |
-          rec_onehot(end_valid[p] && succ_valid_q[end_rec[p]], succ_q[end_rec[p]]);
-    end
-  end
-
   // ==========================================================================
-  // Record state
-  // ==========================================================================
-  // Events are applied in order and a later one wins. A retirement follows
-  // the wake so that a failed waiting record stays finished, and ends come
-  // last.
-
-  always_comb begin
-    state_d      = state_q;
-    succ_d       = succ_q;
-    tage_d       = tage_q;
-    err_pend_d   = err_pend_q;
-    tail_d       = tail_q;
-    pred_d       = pred_q;
-    succ_valid_d = succ_valid_q;
-    linked_d     = linked_q;
-    credited_d   = credited_q;
-    poison_d     = poison_q;
-    merging_d    = merging_q;
-    pend_d       = pend_q;
-    gpend_d      = gpend_q;
-    release_d    = release_q;
-    late_d       = late_q;
-    fail_pend_d  = fail_pend_q;
-
-    // Timeout ages
-    if (timeout_tick_i) begin
-      for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-        if (linked_q[r] && ((state_q[r] == REC_REQUEST) || (state_q[r] == REC_RETRIED) ||
-                            (state_q[r] == REC_COMMITTED))) begin
-          if (tage_q[r] == '1) begin
-            late_d[r] = 1'b1;
-          end else begin
-            tage_d[r] = tage_q[r] + 1'b1;
-          end
-        end
-      end
-    end
-
-    // Line entry
-    if (line_fire) begin
-      state_d[line_rec]      = REC_LOOKUP;
-      tail_d[line_rec]       = 1'b1;
-      pred_d[line_rec]       = 1'b0;
-      succ_valid_d[line_rec] = 1'b0;
-      linked_d[line_rec]     = 1'b1;
-      credited_d[line_rec]   = 1'b0;
-      poison_d[line_rec]     = 1'b0;
-      merging_d[line_rec]    = 1'b0;
-    end
-
-    // Hazard decision
-    if (line_decide) begin
-      if (cam_hit) begin
-        state_d[lk_rec_q]     = REC_WAIT;
-        pred_d[lk_rec_q]      = 1'b1;
-        tail_d[cam_idx]       = 1'b0;
-        succ_valid_d[cam_idx] = 1'b1;
-        succ_d[cam_idx]       = lk_rec_q;
-      end else if (empty_q[lk_rec_q]) begin
-        state_d[lk_rec_q] = REC_IDLE;
-      end else begin
-        state_d[lk_rec_q] = REC_QUEUED;
-        pend_d[lk_rec_q]  = 1'b1;
-      end
-    end
-
-    // Request sent to the fabric engine
-    if (wreq_load && wreq_pick) begin
-      pend_d[wreq_idx] = 1'b0;
-      credited_d[wreq_idx] = 1'b0;
-      state_d[wreq_idx] = (state_q[wreq_idx] == REC_CANCEL_QUEUED) ? REC_CANCEL_SENT : REC_REQUEST;
-    end
-
-    if (grant_pick) begin
-      gpend_d[grant_idx] = 1'b0;
-    end
-
-    // RSP.A
-    if (grant_event) begin
-      state_d[rspa_rec]   = REC_GRANTED;
-      gpend_d[rspa_rec]   = 1'b1;
-      merging_d[rspa_rec] = 1'b0;
-    end
-    if (late_grant) begin
-      state_d[rspa_rec] = REC_CANCEL_QUEUED;
-      pend_d[rspa_rec]  = 1'b1;
-    end
-    if (retry_event) begin
-      state_d[rspa_rec] = REC_RETRIED;
-    end
-    if (error_event) begin
-      fail_pend_d[trk_sel(trk_q[rspa_rec])] = 1'b1;
-      err_pend_d[rspa_rec][ERR_TYPE_FABRIC] = 1'b1;
-    end
-
-    // DAT.I grant data
-    if (gdata_event) begin
-      state_d[dati_rec]   = REC_GRANTED;
-      gpend_d[dati_rec]   = 1'b1;
-      merging_d[dati_rec] = 1'b1;
-      if (dati_poison_i) begin
-        poison_d[dati_rec]                    = 1'b1;
-        err_pend_d[dati_rec][ERR_TYPE_POISON] = 1'b1;
-      end
-    end
-    if (late_gdata) begin
-      state_d[dati_rec] = REC_CANCEL_QUEUED;
-      pend_d[dati_rec]  = 1'b1;
-    end
-
-    if (limit_event) begin
-      fail_pend_d[trk_sel(trk_q[limit_rec])]      = 1'b1;
-      err_pend_d[limit_rec][ERR_TYPE_RETRY_LIMIT] = 1'b1;
-    end
-
-    if (reissue_event) begin
-      state_d[reissue_rec]    = REC_QUEUED;
-      pend_d[reissue_rec]     = 1'b1;
-      credited_d[reissue_rec] = 1'b1;
-    end
-
-    if (comp_linked && (rspc_i.status == COMP_ERROR)) begin
-      err_pend_d[rspc_rec][ERR_TYPE_FABRIC] = 1'b1;
-    end
-
-    // Wakes from ended predecessors
-    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-      if (wake_vec[r]) begin
-        pred_d[r] = 1'b0;
-        if (state_q[r] == REC_WAIT) begin
-          if (empty_q[r]) begin
-            state_d[r] = REC_IDLE;
-          end else begin
-            state_d[r] = REC_QUEUED;
-            pend_d[r]  = 1'b1;
-          end
-        end
-      end
-    end
-
-    // Retirement from the ordering engine
-    if (retire_match) begin
-      gpend_d[retire_rec] = 1'b0;
-      if (retire_commit) begin
-        state_d[retire_rec] = REC_COMMITTED;
-      end else begin
-        case (state_q[retire_rec])
-          REC_WAIT: begin
-            state_d[retire_rec]  = REC_DONE_WAIT;
-            pend_d[retire_rec]   = 1'b0;
-            linked_d[retire_rec] = 1'b0;
-          end
-          REC_REQUEST: begin
-            linked_d[retire_rec] = 1'b0;
-          end
-          REC_GRANTED: begin
-            if (!retire_absorb) begin
-              state_d[retire_rec]  = REC_CANCEL_QUEUED;
-              pend_d[retire_rec]   = 1'b1;
-              linked_d[retire_rec] = 1'b0;
-            end
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-
-    // Snoop cancelled the grant
-    if (snp_requeue) begin
-      state_d[s2_rec_q]    = REC_QUEUED;
-      pend_d[s2_rec_q]     = 1'b1;
-      credited_d[s2_rec_q] = 1'b0;
-      gpend_d[s2_rec_q]    = 1'b0;
-      merging_d[s2_rec_q]  = 1'b0;
-      poison_d[s2_rec_q]   = 1'b0;
-    end
-
-    // Timeout
-    if (tout_fire) begin
-      late_d[tout_idx]                       = 1'b0;
-      tage_d[tout_idx]                       = '0;
-      linked_d[tout_idx]                     = 1'b0;
-      err_pend_d[tout_idx][ERR_TYPE_TIMEOUT] = 1'b1;
-      if (tout_state != REC_COMMITTED) begin
-        fail_pend_d[trk_sel(trk_q[tout_idx])] = 1'b1;
-      end
-    end
-
-    // A new wait phase restarts the timeout age
-    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-      if (state_d[r] != state_q[r]) begin
-        tage_d[r] = '0;
-        late_d[r] = 1'b0;
-      end
-    end
-
-    // Ends
-    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-      if (end_vec[r]) begin
-        state_d[r]      = REC_FREE;
-        tail_d[r]       = 1'b0;
-        pred_d[r]       = 1'b0;
-        succ_valid_d[r] = 1'b0;
-        linked_d[r]     = 1'b0;
-        pend_d[r]       = 1'b0;
-        gpend_d[r]      = 1'b0;
-        late_d[r]       = 1'b0;
-        release_d[r]    = 1'b1;
-      end
-    end
-
-    if (release_valid) begin
-      release_d[release_idx] = 1'b0;
-    end
-
-    if (fail_pick) begin
-      fail_pend_d[fail_idx] = 1'b0;
-    end
-
-    // A retired tracker may be reused at once, so a fail not yet sent is dropped
-    if (retire_valid_i) begin
-      fail_pend_d[trk_sel(retire_i.trk)] = 1'b0;
-    end
-
-    if (err_pick) begin
-      err_pend_d[err_idx] = err_pend_q[err_idx] & ~err_kinds;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-        state_q[r]    <= REC_FREE;
-        tage_q[r]     <= '0;
-        err_pend_q[r] <= '0;
-      end
-      tail_q       <= '0;
-      pred_q       <= '0;
-      succ_valid_q <= '0;
-      linked_q     <= '0;
-      credited_q   <= '0;
-      poison_q     <= '0;
-      merging_q    <= '0;
-      pend_q       <= '0;
-      gpend_q      <= '0;
-      release_q    <= '0;
-      late_q       <= '0;
-      fail_pend_q  <= '0;
-    end else begin
-      state_q      <= state_d;
-      tage_q       <= tage_d;
-      err_pend_q   <= err_pend_d;
-      tail_q       <= tail_d;
-      pred_q       <= pred_d;
-      succ_valid_q <= succ_valid_d;
-      linked_q     <= linked_d;
-      credited_q   <= credited_d;
-      poison_q     <= poison_d;
-      merging_q    <= merging_d;
-      pend_q       <= pend_d;
-      gpend_q      <= gpend_d;
-      release_q    <= release_d;
-      late_q       <= late_d;
-      fail_pend_q  <= fail_pend_d;
-    end
-  end
-
-  // Successor links are qualified by succ_valid_q
-  always_ff @(posedge clk_i) begin
-    succ_q <= succ_d;
-  end
-
-  // ==========================================================================
-  // Tracker failures
+  // Fail, B completion and error outputs
   // ==========================================================================
 
-  assign fail_req = fail_pend_q & ~trk_onehot(retire_valid_i, trk_sel(retire_i.trk));
-
-  agl_rr_arb #(
-      .N(WR_TRACKERS)
-  ) u_fail_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (fail_req),
-      .advance_i  (1'b1),
-      .gnt_o      (fail_gnt),
-      .gnt_idx_o  (fail_idx),
-      .gnt_valid_o(fail_pick)
+  agl_snoop_events #(
+      .LINE_RECORDS(LINE_RECORDS),
+      .WR_TRACKERS (WR_TRACKERS)
+  ) u_events (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bslot_i         (bslot_q),
+      .id_i            (id_q),
+      .err_pend_i      (err_pend_q),
+      .err_any_i       (err_any_vec),
+      .poison_i        (poison_q),
+      .fail_pend_i     (fail_pend_q),
+      .retire_valid_i  (retire_valid_i),
+      .retire_trk_i    (retire_i.trk),
+      .fail_pick_o     (fail_pick),
+      .fail_trk_o      (fail_idx),
+      .fail_valid_o    (fail_valid_o),
+      .fail_o          (fail_trk_o),
+      .comp_i          (comp_linked),
+      .comp_error_i    (rspc_i.status == COMP_ERROR),
+      .comp_rec_i      (rspc_rec),
+      .timeout_i       (tout_fire),
+      .timeout_commit_i(tout_state == REC_COMMITTED),
+      .timeout_rec_i   (tout_idx),
+      .bdone_valid_o   (bdone_valid_o),
+      .bdone_o         (bdone_o),
+      .err_pick_o      (err_pick),
+      .err_rec_o       (err_idx),
+      .err_kinds_o     (err_kinds),
+      .err_addr_i      (err_addr),
+      .err_valid_o     (err_valid_o),
+      .err_o           (err_o)
   );
-
-  assign fail_valid_o = fail_pick;
-  assign fail_trk_o   = wr_trk_t'(fail_idx);
-
-  // ==========================================================================
-  // B completions
-  // ==========================================================================
-  // COMP closes its B slot line. A timed-out commit closes it with an error,
-  // and its late COMP is dropped.
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bdone_valid_q <= 1'b0;
-    end else begin
-      bdone_valid_q <= comp_linked || (tout_fire && (tout_state == REC_COMMITTED));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (comp_linked) begin
-      bdone_q.bslot <= bslot_q[rspc_rec];
-      bdone_q.error <= (rspc_i.status == COMP_ERROR) || poison_q[rspc_rec];
-    end else if (tout_fire) begin
-      bdone_q.bslot <= bslot_q[tout_idx];
-      bdone_q.error <= 1'b1;
-    end
-  end
-
-  assign bdone_valid_o = bdone_valid_q;
-  assign bdone_o       = bdone_q;
-
-  // ==========================================================================
-  // Error events
-  // ==========================================================================
-
-  agl_rr_arb #(
-      .N(LINE_RECORDS)
-  ) u_err_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (err_any_vec),
-      .advance_i  (1'b1),
-      .gnt_o      (err_gnt),
-      .gnt_idx_o  (err_idx),
-      .gnt_valid_o(err_pick)
-  );
-
-  always_comb begin
-    err_kinds = '0;
-    err_kind  = ERR_TYPE_FABRIC;
-    for (int k = ERR_KINDS - 1; k >= 0; k--) begin
-      if (err_pend_q[err_idx][k]) begin
-        err_kinds = err_kinds_t'(1) << k;
-        err_kind  = err_type_e'(k);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= err_pick;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (err_pick) begin
-      err_q.kind <= err_kind;
-      err_q.id   <= id_q[err_idx];
-      err_q.tag  <= tag_of_rec(rec_idx_t'(err_idx));
-      err_q.addr <= err_addr;
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
 
   // ==========================================================================
   // Idle
@@ -1127,14 +657,9 @@ module agl_snoop_hazard
 
   assign idle_o = idle_q;
 
-  // ==========================================================================
-  // Unused
-  // ==========================================================================
-
   logic unused_signals;
-  assign unused_signals = ^{pool_empty, release_gnt, wreq_gnt, grant_gnt, tout_gnt, chain_gnt,
-                            fail_gnt, err_gnt, cam_hit_vec, cam_match_vec, line_i.strict, line_i.last,
-                            line_i.seq, retire_i.forced};
+  assign unused_signals = ^{pool_empty, release_gnt, cam_hit_vec, cam_match_vec,
+                            line_i.strict, line_i.last, line_i.seq, retire_i.forced};
 
   // ==========================================================================
   // Assertions
@@ -1146,32 +671,8 @@ module agl_snoop_hazard
   `AGL_ASSERT(a_one_owner, snoop_lookup |-> $onehot0(cam_hit_vec))
   `AGL_ASSERT(a_one_tail, line_decide |-> $onehot0(cam_hit_vec))
 
-  // A grant request leaves only with no live predecessor
-  `AGL_ASSERT(a_request_no_pred, (wreq_load && wreq_pick) |-> !pred_q[wreq_idx])
-
-  // Every end hits a live record, and no record ends twice in one cycle
-  for (genvar p = 0; p < END_PORTS; p++) begin : g_end_port
-    `AGL_ASSERT(a_end_live, end_valid[p] |-> live_vec[end_rec[p]])
-    for (genvar q = p + 1; q < END_PORTS; q++) begin : g_end_pair
-      `AGL_ASSERT(a_end_once, !(end_valid[p] && end_valid[q] && (end_rec[p] == end_rec[q])))
-    end
-  end
-
-  // A wake goes only to a waiting record, from its ended predecessor
-  for (genvar r = 0; r < LINE_RECORDS; r++) begin : g_wake
-    `AGL_ASSERT(
-        a_wake_waiting,
-        wake_vec[r] |-> pred_q[r] && ((state_q[r] == REC_WAIT) || (state_q[r] == REC_DONE_WAIT)))
-    `AGL_ASSERT(a_pred_cleared_by_end,
-                $fell(pred_q[r]) && (state_q[r] != REC_FREE) |-> $past(wake_vec[r]))
-  end
-
-  `AGL_ASSERT(a_retire_after_lookup, retire_match |-> (state_q[retire_rec] != REC_LOOKUP))
-  `AGL_ASSERT(a_commit_granted,
-              (retire_match && retire_commit) |-> (state_q[retire_rec] == REC_GRANTED))
   `AGL_ASSERT(a_query_for_grant, owner_granted |-> query_valid_q)
   `AGL_ASSERT(a_snp_count, snp_count_q <= SNP_COUNT_BITS'(SNP_SLOTS))
-  `AGL_ASSERT_HANDSHAKE(a_wreq, wreq_valid_o, wreq_ready_i, wreq_o)
 
   `AGL_COVER(c_chain_wait, line_decide && cam_hit)
   `AGL_COVER(c_end_bypass, line_decide && |(cam_match_vec & tail_q & end_vec))
