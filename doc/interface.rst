@@ -556,7 +556,9 @@ pass strict ones, and a strict write never passes any older write. One line
 commits per cycle. A snoop's forced commit goes first, then the head, then the
 oldest eligible relaxed line. A failed line, and a line with an all-zero mask,
 retires through the same selection without a ``COMMIT``. A failed relaxed line
-retires only as the head. When the last line of a strict AW retires, the
+retires only as the head. A relaxed line with an all-zero mask, or a rejected
+relaxed burst, needs no grant and may retire ahead of older lines, so its B
+can return before theirs. When the last line of a strict AW retires, the
 committed strict sequence advances to that AW's number.
 
 In merge builds a partial line waits for ``GRANT_DATA``, merges the home's
@@ -610,6 +612,11 @@ granted (or merging) and not eligible         grant dropped, request sent again 
 granted with a ``CANCEL`` queued but not sent queued ``CANCEL`` dropped, record ends    ``CANCELLED``
 ``CANCEL`` already sent                       none                                      ``RELEASED``
 ============================================= ========================================= ======================================
+
+A ``CANCEL`` counts as sent once it has been handed to the REQ.W output
+stage, where it waits only for a link credit. A snoop that finds it there is
+answered ``RELEASED``, and the home then waits for the ``CANCEL`` as rule 4
+requires, because REQ.W and RSP.S are not ordered.
 
 The head and every granted relaxed line are eligible, so they keep their
 grant and commit at once. A strict line behind an uncommitted older write is
@@ -706,11 +713,12 @@ the window does not open it again. A rejected burst does not open
 containment.
 
 While the window is open, every strict line numbered at or above its first
-number retires failed with SLVERR, and a granted one sends ``CANCEL``. A
-request of such a line that is outstanding is ended by its response as for a
-timeout, and a retried one ends once its predecessor has ended. A credit
-grant that such a line was about to use goes back as ``CRD_RETURN``. Relaxed
-writes proceed.
+number retires failed with SLVERR when it reaches the head. A granted line
+retires at once and sends ``CANCEL``. A line whose request is still
+outstanding keeps it, and retires once the grant arrives (then sends
+``CANCEL``) or once the request ends by ``ERROR``, the retry limit or a
+timeout. A retried request is reissued on its credit grant as usual, so every
+such line ends. Relaxed writes proceed.
 
 Writing CTRL.CONTAIN_CLEAR closes the window at the current strict sequence C
 and toggles a 1-bit epoch. Strict lines numbered up to C still retire failed,
