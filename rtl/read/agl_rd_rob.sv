@@ -182,7 +182,7 @@ module agl_rd_rob
   assign ready_vec = head_q & arrived_q & ~cur_vec & ~cand_vec;
   assign cand_load = pick_valid && (!cand_valid_q || (step == STEP_SWITCH));
 
-  agl_b_pick #(
+  agl_rr_arb #(
       .N(RD_TRACKERS)
   ) u_pick_arb (
       .clk_i      (clk_i),

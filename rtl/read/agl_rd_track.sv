@@ -161,7 +161,7 @@ module agl_rd_track
   assign stage_move = stage_valid_q && out_free;
   assign send_take  = send_valid && (!stage_valid_q || stage_move);
 
-  agl_b_pick #(
+  agl_rr_arb #(
       .N(RD_TRACKERS)
   ) u_send_arb (
       .clk_i      (clk_i),
@@ -217,7 +217,7 @@ module agl_rd_track
   logic       err_valid_q;
   err_event_t err_q;
 
-  agl_b_pick #(
+  agl_rr_arb #(
       .N(RD_TRACKERS)
   ) u_report_arb (
       .clk_i      (clk_i),
@@ -267,7 +267,7 @@ module agl_rd_track
   assign release_ready    = alloc_q & ~listed_q & ~waiting_q & ~pending_q &
                             ~err_pending_q & ~report_stage_vec;
 
-  agl_b_pick #(
+  agl_rr_arb #(
       .N(RD_TRACKERS)
   ) u_release_arb (
       .clk_i      (clk_i),
