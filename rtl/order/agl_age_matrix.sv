@@ -20,51 +20,40 @@ module agl_age_matrix #(
     output logic [PORTS-1:0][ENTRIES-1:0] second_o
 );
 
-  // ==========================================================================
-  // Order bits
-  // ==========================================================================
-  // Only the upper triangle is stored, row by row. For i < j the bit of the
-  // pair (i, j) is set when entry i was inserted before entry j.
+  typedef logic [ENTRIES-1:0] row_t;
 
-  localparam int unsigned PAIRS = ENTRIES * (ENTRIES - 1) / 2;
+  // ==========================================================================
+  // Order rows
+  // ==========================================================================
+  // older_q[i][j] is set when entry j was inserted before entry i. Both
+  // triangles are kept, so every update and every pick is a whole-row
+  // operation and no transpose is needed. An inserted entry sees every other
+  // entry as older, and drops out of every other row.
 
-  logic [  PAIRS-1:0]              order_q;
-  logic [  PAIRS-1:0]              order_d;
-  logic [ENTRIES-1:0][ENTRIES-1:0] older;
+  row_t older_q[ENTRIES];
+  row_t older_d[ENTRIES];
+  row_t insert_onehot;
+
+  assign insert_onehot = insert_i ? (row_t'(1) << insert_idx_i) : '0;
 
   always_comb begin
-    int unsigned pair;
-    order_d = order_q;
-    pair    = 0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      for (int unsigned j = i + 1; j < ENTRIES; j++) begin
-        if (insert_i && (insert_idx_i == IDX_WIDTH'(j))) begin
-          order_d[pair] = 1'b1;
-        end else if (insert_i && (insert_idx_i == IDX_WIDTH'(i))) begin
-          order_d[pair] = 1'b0;
-        end
-        pair++;
+      if (insert_onehot[i]) begin
+        older_d[i] = ~insert_onehot;
+      end else begin
+        older_d[i] = older_q[i] & ~insert_onehot;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      order_q <= '0;
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        older_q[i] <= '0;
+      end
     end else begin
-      order_q <= order_d;
-    end
-  end
-
-  always_comb begin
-    int unsigned pair;
-    pair = 0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      older[i][i] = 1'b0;
-      for (int unsigned j = i + 1; j < ENTRIES; j++) begin
-        older[i][j] = order_q[pair];
-        older[j][i] = ~order_q[pair];
-        pair++;
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        older_q[i] <= older_d[i];
       end
     end
   end
@@ -72,45 +61,36 @@ module agl_age_matrix #(
   // ==========================================================================
   // Older-requester count
   // ==========================================================================
-  // Reduces a vector to "any bit set" and "more than one bit set" in a
-  // balanced tree, so the depth is log2(ENTRIES) whatever the synthesis
-  // script does with long OR chains.
+  // Each step folds the upper half of the live width onto the lower half,
+  // which gives a balanced tree for "any older requester" and "more than
+  // one" while every step stays a vector operation.
 
-  function automatic logic [1:0] count_tree(input logic [ENTRIES-1:0] vec);
-    logic [ENTRIES-1:0] any_level;
-    logic [ENTRIES-1:0] many_level;
-    logic               any_pair;
-    logic               many_pair;
-    any_level  = vec;
-    many_level = '0;
-    for (int unsigned width = ENTRIES >> 1; width >= 1; width = width >> 1) begin
-      for (int unsigned k = 0; k < width; k++) begin
-        any_pair = any_level[2*k] | any_level[2*k+1];
-        many_pair = many_level[2*k] | many_level[2*k+1] | (any_level[2*k] & any_level[2*k+1]);
-        any_level[k] = any_pair;
-        many_level[k] = many_pair;
-      end
+  function automatic logic [1:0] count_older(input row_t vec);
+    row_t any_bits;
+    row_t many_bits;
+    row_t low_mask;
+    any_bits  = vec;
+    many_bits = '0;
+    for (int unsigned half = ENTRIES >> 1; half >= 1; half = half >> 1) begin
+      low_mask  = (row_t'(1) << half) - row_t'(1);
+      many_bits = (many_bits | (many_bits >> half) | (any_bits & (any_bits >> half))) & low_mask;
+      any_bits  = (any_bits | (any_bits >> half)) & low_mask;
     end
-    return {many_level[0], any_level[0]};
+    return {many_bits[0], any_bits[0]};
   endfunction
 
   // ==========================================================================
   // Oldest and second-oldest per port
   // ==========================================================================
 
+  logic [PORTS-1:0][ENTRIES-1:0][1:0] count;
+
   always_comb begin
-    logic [ENTRIES-1:0] ahead;
-    logic [        1:0] count;
-    first_o  = '0;
-    second_o = '0;
     for (int unsigned p = 0; p < PORTS; p++) begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
-        for (int unsigned j = 0; j < ENTRIES; j++) begin
-          ahead[j] = older[j][i] & req_i[p][j];
-        end
-        count          = count_tree(ahead);
-        first_o[p][i]  = req_i[p][i] & ~count[0];
-        second_o[p][i] = req_i[p][i] & count[0] & ~count[1];
+        count[p][i]    = count_older(older_q[i] & req_i[p]);
+        first_o[p][i]  = req_i[p][i] & ~count[p][i][0];
+        second_o[p][i] = req_i[p][i] & count[p][i][0] & ~count[p][i][1];
       end
     end
   end

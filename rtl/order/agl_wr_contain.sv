@@ -91,12 +91,10 @@ module agl_wr_contain
         drain_d           = !seq_ge(select_seq_d, clear_seq_i);
       end
     end else if (open_request) begin
-      window_d.open   = 1'b1;
-      window_d.closed = 1'b0;
-      drain_d         = 1'b0;
-      if (!extend) begin
-        window_d.first_seq = open_seq;
-      end
+      window_d.open      = 1'b1;
+      window_d.closed    = 1'b0;
+      window_d.first_seq = extend ? window_q.first_seq : open_seq;
+      drain_d            = 1'b0;
     end else if (drain_q && select_last_i && seq_ge(select_seq_i, window_q.last_seq)) begin
       drain_d = 1'b0;
     end

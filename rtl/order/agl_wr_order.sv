@@ -82,27 +82,19 @@ module agl_wr_order
 
   // Lowest set bit of a vector, as a balanced tree
   function automatic logic [IDX_WIDTH:0] find_first(input trk_vec_t vec);
-    logic        [WR_TRACKERS-1:0]                found;
-    logic        [WR_TRACKERS-1:0][IDX_WIDTH-1:0] index;
-    logic                                         pair_found;
-    logic        [  IDX_WIDTH-1:0]                pair_index;
-    int unsigned                                  level;
+    logic [WR_TRACKERS-1:0]                found;
+    logic [WR_TRACKERS-1:0][IDX_WIDTH-1:0] index;
+    logic [  IDX_WIDTH-1:0]                upper;
     found = vec;
     index = '0;
-    level = 0;
+    upper = '0;
+    upper[0] = 1'b1;
     for (int unsigned width = WR_TRACKERS >> 1; width >= 1; width = width >> 1) begin
       for (int unsigned k = 0; k < width; k++) begin
-        pair_found = found[2*k] | found[2*k+1];
-        if (found[2*k]) begin
-          pair_index = index[2*k];
-        end else begin
-          pair_index = index[2*k+1];
-          pair_index[level] = 1'b1;
-        end
-        found[k] = pair_found;
-        index[k] = pair_index;
+        index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | upper);
+        found[k] = found[2*k] | found[2*k+1];
       end
-      level++;
+      upper = upper << 1;
     end
     return {found[0], index[0]};
   endfunction
@@ -632,9 +624,10 @@ module agl_wr_order
 
   assign idle_o              = pool_full && !s2_valid_q && !s3_valid_q;
 
-  // Fields the ordering engine has no use for
+  // Fields the ordering engine has no use for, and the upper index bits of
+  // builds with fewer trackers
   logic unused_inputs;
-  assign unused_inputs = ^{line_i.id, line_i.age, pool_empty};
+  assign unused_inputs = ^{line_i.id, line_i.age, pool_empty, fail_trk_i, snp_query_trk_i};
 
   // ==========================================================================
   // Assertions
