@@ -9,7 +9,8 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import Event, RisingEdge, Timer
 
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiMasterRead, AxiMasterWrite, AxiReadBus, AxiWriteBus
@@ -135,9 +136,12 @@ class Env:
     # Bring-up
     async def start(self):
         dut = self.dut
-        # Reset goes low before the first rising edge, because the inputs start random
-        dut.rst_n.value = 0
+        # Every input starts random, so reset falls half a cycle before the first clock edge
+        dut.rst_n.value = Immediate(1)
+        dut.clk.value = Immediate(0)
         Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        await Timer(CLOCK_NS / 4, unit="ns")
+        dut.rst_n.value = 0
         dut.quiesce_req.value = 0
         dut.node_id.value = NODE_ID
         for name in ("s_axi_bready", "s_axi_rready", "s_axi_awvalid", "s_axi_wvalid",

@@ -66,6 +66,7 @@ class HomeConfig:
     enforce_snoop_bound: bool = False
     starve: set = field(default_factory=set)
     slow_lines: dict = field(default_factory=dict)
+    batch_lines: set = field(default_factory=set)
 
 
 class HomeError(AssertionError):
@@ -189,6 +190,7 @@ class HomeNode:
         self.unreturned = {lane: deque() for lane in OUTBOUND}
         self.outbox = {lane: [] for lane in OUTBOUND}
         self.grant_queue = []
+        self.batch = {}
         self.snoops = {}
         self.next_stag = 0
         self.crd_tokens = 0
@@ -455,6 +457,16 @@ class HomeNode:
         state.grant = grant
         delay = self.cfg.slow_lines.get(addr)
         ready = self.now + (self.latency(self.cfg.grant_latency) if delay is None else delay)
+        if addr in self.cfg.batch_lines:
+            # Batched lines are granted together, once every one has asked
+            self.batch[addr] = grant
+            if len(self.batch) < len(self.cfg.batch_lines):
+                return
+            for batch_addr, batch_grant in sorted(self.batch.items()):
+                self.order += 1
+                heapq.heappush(self.grant_queue, (ready, self.order, batch_addr, batch_grant))
+            self.batch = {}
+            return
         self.order += 1
         heapq.heappush(self.grant_queue, (ready, self.order, addr, grant))
 

@@ -388,6 +388,18 @@ async def response_order_with_backpressure(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def grant_and_grant_data_same_cycle(dut):
+    region = BASE + 0x190 * PAGE
+    lines = {region // LINE_BYTES, region // LINE_BYTES + 1}
+    env = await start(dut, home=HomeConfig(grant_latency=(10, 10), batch_lines=lines))
+    # A full line then a partial one, granted in one cycle on RSP.A and DAT.I
+    data = env.rng.randbytes(LINE_BYTES + 24)
+    await write_and_check(env, region, data, awid=1)
+    await read_and_compare(env, region, data, arid=2)
+    await env.finish()
+
+
 # ============================================================================
 # Registers
 # ============================================================================

@@ -63,6 +63,7 @@ DIRECTED = [
     "exclusive_access_okay",
     "response_order_with_backpressure",
     "registers_id_scratch",
+    "grant_and_grant_data_same_cycle",
 ]
 
 CASES = (
@@ -149,6 +150,7 @@ def run(module, testcase, build_name, seed):
         runner.test(
             test_module=module,
             hdl_toplevel="agl_iocb_tb",
+            hdl_toplevel_lang="verilog",
             testcase=testcase,
             seed=seed,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
