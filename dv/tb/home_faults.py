@@ -1,0 +1,353 @@
+# ============================================================================
+# home_faults.py : home node with injected faults and its checker
+# ============================================================================
+
+import heapq
+from collections import deque
+from dataclasses import dataclass
+
+from home import (DATI_GRANT_DATA, DATI_READ_DATA, HomeNode, REQ_CANCEL, REQ_CRD_RETURN,
+                  REQ_READ, RSPA_ERROR, TAG_READ_BIT)
+from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR, RefModel
+
+# A held grant waits here until the test releases it
+HELD = 1 << 40
+
+
+# ============================================================================
+# Expected outcomes
+# ============================================================================
+
+@dataclass
+class WritePlan:
+    resp: int = RESP_OKAY
+    commit: bool = True
+
+
+@dataclass
+class ReadPlan:
+    resp: int = RESP_SLVERR
+    data: str = "zero"
+
+
+class FaultRefModel(RefModel):
+    """Reference model that also knows which transfers a test makes fail."""
+
+    def __init__(self, relaxed_en=True, merge_en=True):
+        super().__init__(relaxed_en=relaxed_en, merge_en=merge_en)
+        self.write_plans = {}
+        self.read_plans = {}
+        self.waiting_write_plans = {}
+        self.waiting_read_plans = {}
+        self.dropped = set()
+
+    # Plans, matched to AW and AR by start address in acceptance order
+    def plan_write(self, addr, resp=RESP_SLVERR, commit=False):
+        self.waiting_write_plans.setdefault(addr, deque()).append(WritePlan(resp, commit))
+
+    def plan_read(self, addr, resp=RESP_SLVERR, data="zero"):
+        self.waiting_read_plans.setdefault(addr, deque()).append(ReadPlan(resp, data))
+
+    def accept_aw(self, awid, addr, length, size, burst, lock, user, cycle):
+        txn = super().accept_aw(awid, addr, length, size, burst, lock, user, cycle)
+        waiting = self.waiting_write_plans.get(addr)
+        if waiting:
+            self.write_plans[txn.index] = waiting.popleft()
+        return txn
+
+    def accept_ar(self, arid, addr, length, size, burst, cycle):
+        txn = super().accept_ar(arid, addr, length, size, burst, cycle)
+        waiting = self.waiting_read_plans.get(addr)
+        if waiting:
+            self.read_plans[txn.index] = waiting.popleft()
+        return txn
+
+    def unmatched_plans(self):
+        left = [hex(addr) for addr, queue in self.waiting_write_plans.items() if queue]
+        left += [hex(addr) for addr, queue in self.waiting_read_plans.items() if queue]
+        return left
+
+    def fails(self, line):
+        plan = self.write_plans.get(line.txn.index)
+        return line.order in self.dropped or (plan is not None and not plan.commit)
+
+    # A line ended at the home without a commit
+    def drop(self, addr, why, cycle):
+        queue = self.pending_by_addr.get(addr)
+        if not queue:
+            return self._error(f"cycle {cycle}: {why} on line 0x{addr:x} with no write waiting")
+        line = queue.popleft()
+        plan = self.write_plans.get(line.txn.index)
+        if plan is None or plan.commit:
+            return self._error(f"cycle {cycle}: {why} ended {line}, which must commit")
+        self.dropped.add(line.order)
+        return line
+
+    def requester(self, addr):
+        queue = self.pending_by_addr.get(addr)
+        return queue[0] if queue else None
+
+    # Ordering skips lines that never commit
+    def _advance_oldest(self):
+        lines = self.lines
+        while self.oldest < len(lines) and (lines[self.oldest].committed or lines[self.oldest].empty
+                                            or self.fails(lines[self.oldest])):
+            self.oldest += 1
+
+    def on_commit(self, addr, mask, data, pre_image, history_pos, cycle):
+        queue = self.pending_by_addr.get(addr)
+        if queue and self.fails(queue[0]):
+            return self._error(f"cycle {cycle}: {queue[0]} committed, but it must fail")
+        return super().on_commit(addr, mask, data, pre_image, history_pos, cycle)
+
+    # Responses
+    def on_b(self, bid, bresp, cycle):
+        queue = self.b_pending.get(bid)
+        if not queue:
+            return self._error(f"cycle {cycle}: B with ID {bid} and no write outstanding")
+        txn = queue.popleft()
+        txn.bresp = bresp
+        if not txn.complete:
+            self._error(f"cycle {cycle}: B for {txn} before its last W beat")
+        plan = self.write_plans.get(txn.index)
+        expected = plan.resp if plan else (RESP_SLVERR if txn.rejected else RESP_OKAY)
+        if bresp != expected:
+            self._error(f"cycle {cycle}: B for {txn} is {bresp}, expected {expected}")
+        for line in txn.lines:
+            if line.empty:
+                continue
+            if self.fails(line):
+                if line.committed:
+                    self._error(f"cycle {cycle}: {line} committed, but it must fail")
+            elif line.comp_cycle is None or line.comp_cycle >= cycle:
+                self._error(f"cycle {cycle}: B for {txn} before the COMP of {line}")
+        return txn
+
+    def on_r(self, rid, rdata, rresp, rlast, cycle, history):
+        queue = self.r_pending.get(rid)
+        if not queue:
+            return self._error(f"cycle {cycle}: R beat with ID {rid} and no read outstanding")
+        txn = queue[0]
+        beat = txn.beats_seen
+        txn.beats_seen += 1
+        last = beat == len(txn.beats) - 1
+        if bool(rlast) != last:
+            self._error(f"cycle {cycle}: {txn} beat {beat} RLAST={rlast}, expected {int(last)}")
+        if last:
+            queue.popleft()
+        plan = self.read_plans.get(txn.index) or ReadPlan(RESP_OKAY, "home")
+        if rresp != plan.resp:
+            return self._error(f"cycle {cycle}: {txn} beat {beat} RRESP={rresp}, expected {plan.resp}")
+        txn.values.append(rdata)
+        if plan.data == "zero":
+            if rdata != 0:
+                self._error(f"cycle {cycle}: {txn} beat {beat} carries data, expected zero")
+            return txn
+        if plan.data == "any":
+            return txn
+
+        # Oldest acceptable version, failed strict lines left out
+        line_addr = txn.beats[beat] // LINE_BYTES
+        floor = 0
+        for line in self.strict_lines_by_addr.get(line_addr, ()):
+            if line.txn.seq > txn.stamp:
+                break
+            if self.fails(line):
+                continue
+            if not line.committed:
+                return self._error(f"cycle {cycle}: {txn} returned line 0x{line_addr:x} before "
+                                   f"older strict {line} committed")
+            floor = max(floor, line.history_pos)
+        versions = history.versions(line_addr)
+        if rdata not in versions[floor:]:
+            self._error(f"cycle {cycle}: {txn} beat {beat} line 0x{line_addr:x} data matches no "
+                        f"version at or after {floor} of {len(versions)}")
+        return txn
+
+    def final_check(self, history):
+        for line in self.lines:
+            if line.empty or self.fails(line):
+                continue
+            if not line.committed:
+                self._error(f"end: {line} never committed")
+            elif line.comp_cycle is None:
+                self._error(f"end: {line} never completed")
+        for queue in self.b_pending.values():
+            for txn in queue:
+                self._error(f"end: {txn} never got B")
+        for queue in self.r_pending.values():
+            for txn in queue:
+                self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} R beats")
+        for txn in self.w_queue:
+            self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} W beats")
+        left = self.unmatched_plans()
+        if left:
+            self._error(f"end: planned transfers never accepted at {left}")
+        return self.errors
+
+
+# ============================================================================
+# Home node with faults
+# ============================================================================
+
+class FaultHome(HomeNode):
+    """Home node that answers chosen lines with errors, poison or silence.
+
+    Write actions: error, retry, retry_fail (a RETRY past the limit), hold (grant
+    withheld until release), hold_error, poison (GRANT_DATA poisoned),
+    comp_error, hold_comp.
+    Read actions: error, poison, hold (READ_DATA withheld until release).
+    """
+
+    def reset(self):
+        super().reset()
+        self.write_faults = getattr(self, "write_faults", {})
+        self.read_faults = getattr(self, "read_faults", {})
+        self.tags = {}
+        self.data_actions = {}
+        self.comp_actions = {}
+        self.held = []
+        self.requests = []
+        self.commits = []
+        self.cancels = []
+        self.errors_sent = []
+        self.crd_returns = 0
+        self.error_delay = (2, 6)
+
+    def inject(self, addr, action, read=False):
+        table = self.read_faults if read else self.write_faults
+        table.setdefault(addr, deque()).append(action)
+
+    def _next(self, table, addr):
+        queue = table.get(addr)
+        return queue.popleft() if queue else None
+
+    def _send_error(self, tag, addr, hold=False):
+        self.errors_sent.append((self.now, tag, addr))
+        msg = ("rspa", RSPA_ERROR, tag)
+        if hold:
+            self.held.append(("rspa", msg, None))
+        else:
+            self.post("rspa", self.latency(self.error_delay), msg)
+
+    # Write requests
+    def _process_reqw(self):
+        for msg in self.inbox["reqw"]:
+            if msg.get("counted"):
+                continue
+            msg["counted"] = True
+            if msg["op"] == REQ_CANCEL:
+                self.cancels.append(msg)
+                self.ref.drop(msg["addr"], "CANCEL", self.now)
+            elif msg["op"] == REQ_CRD_RETURN:
+                self.crd_returns += 1
+        super()._process_reqw()
+
+    def _grant_request(self, msg, state):
+        addr, tag = msg["addr"], msg["tag"]
+        self.tags[tag] = addr
+        self.requests.append((self.now, msg["op"], tag, addr, msg["credited"]))
+        action = None if msg["credited"] else self._next(self.write_faults, addr)
+        if action in ("error", "hold_error"):
+            if tag & TAG_READ_BIT or state.grant is not None:
+                self.fail(f"bad grant request for line 0x{addr:x} tag {tag:#x}")
+            requester = self.ref.requester(addr)
+            if requester is None or not requester.closed:
+                self.fail(f"grant request for line 0x{addr:x} with no closed line waiting")
+            self.ref.drop(addr, "ERROR", self.now)
+            self._send_error(tag, addr, hold=action == "hold_error")
+            return
+        if action in ("retry", "retry_fail"):
+            self._retry(tag)
+            if action == "retry_fail":
+                self.ref.drop(addr, "RETRY", self.now)
+            return
+        if action == "hold":
+            self.cfg.slow_lines[addr] = HELD
+        if action == "poison":
+            self.data_actions[tag] = "poison"
+        if action in ("comp_error", "hold_comp"):
+            self.comp_actions[tag] = action
+        super()._grant_request(msg, state)
+        self.cfg.slow_lines.pop(addr, None)
+
+    # Read requests
+    def _process_reqr(self):
+        inbox = self.inbox["reqr"]
+        kept = deque()
+        while inbox:
+            msg = inbox.popleft()
+            addr, tag = msg["addr"], msg["tag"]
+            if msg["op"] != REQ_READ:
+                kept.append(msg)
+                continue
+            self.tags[tag] = addr
+            self.requests.append((self.now, msg["op"], tag, addr, msg["credited"]))
+            action = None if msg["credited"] else self._next(self.read_faults, addr)
+            if action == "error":
+                self._consumed("reqr")
+                self._send_error(tag, addr)
+                continue
+            if action in ("poison", "hold"):
+                self.data_actions[tag] = action
+            kept.append(msg)
+        inbox.extend(kept)
+        super()._process_reqr()
+
+    # Commits
+    def _process_dato(self):
+        for msg in self.inbox["dato"]:
+            self.commits.append(msg)
+            action = self.comp_actions.pop(msg["tag"], None)
+            if action is not None:
+                self.comp_actions[("comp", msg["tag"])] = action
+        super()._process_dato()
+
+    # Outgoing messages pass through the fault tables
+    def post(self, lane, delay, msg, on_send=None):
+        if lane == "dati":
+            _, op, tag, poison, data = msg
+            action = self.data_actions.pop(tag, None)
+            if action == "poison" and op in (DATI_READ_DATA, DATI_GRANT_DATA):
+                msg = ("dati", op, tag, 1, data)
+            elif action == "hold":
+                self.held.append((lane, msg, on_send))
+                return
+        elif lane == "rspc":
+            _, status, tag = msg
+            action = self.comp_actions.pop(("comp", tag), None)
+            if action == "comp_error":
+                msg = ("rspc", 1, tag)
+            elif action == "hold_comp":
+                self.held.append((lane, msg, on_send))
+                return
+        super().post(lane, delay, msg, on_send)
+
+    def release(self):
+        """Send every withheld message and grant now."""
+        held, self.held = self.held, []
+        for lane, msg, on_send in held:
+            super().post(lane, 0, msg, on_send)
+        queue = [(self.now if ready >= HELD else ready, order, addr, grant)
+                 for ready, order, addr, grant in self.grant_queue]
+        heapq.heapify(queue)
+        self.grant_queue = queue
+        return len(held)
+
+    def holding(self):
+        return bool(self.held) or any(ready >= HELD for ready, *_ in self.grant_queue)
+
+    # Queries for tests
+    def commit_of(self, addr):
+        return [msg for msg in self.commits if msg["addr"] == addr]
+
+    def tag_of(self, addr, read=False):
+        tags = [tag for _, op, tag, line, _ in self.requests
+                if line == addr and (op == REQ_READ) == read]
+        return tags[-1] if tags else None
+
+    def request_cycle(self, addr, read=False):
+        cycles = [cycle for cycle, op, _, line, _ in self.requests
+                  if line == addr and (op == REQ_READ) == read]
+        return cycles[0] if cycles else None
+

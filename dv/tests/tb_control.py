@@ -1,0 +1,1063 @@
+# ============================================================================
+# tb_control.py : registers, errors, containment, quiesce and reset tests
+# ============================================================================
+
+import json
+import os
+import random
+import re
+import warnings
+from collections import Counter
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+from cocotbext.axi import AxiBurstType
+
+from env import NODE_ID, Env
+from home import HomeConfig
+from home_faults import FaultHome, FaultRefModel
+from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR
+
+ROOT = Path(__file__).resolve().parents[2]
+
+# ============================================================================
+# Register map from the C header
+# ============================================================================
+
+
+def load_header(path):
+    pattern = re.compile(r"#define\s+AGL_IOCB_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u")
+    values = {name: int(text, 0) for name, text in pattern.findall(path.read_text())}
+    if "ID_OFFSET" not in values or "SCRATCH_OFFSET" not in values:
+        raise RuntimeError(f"register header {path} gave no offsets")
+    return values
+
+
+HDR = load_header(ROOT / "sw" / "agl_iocb_regs.h")
+REGISTERS = [name[:-len("_OFFSET")] for name in HDR if name.endswith("_OFFSET")]
+
+
+def offset(name):
+    return HDR[f"{name}_OFFSET"]
+
+
+def field(value, register, name):
+    return (value & HDR[f"{register}_{name}_MASK"]) >> HDR[f"{register}_{name}_SHIFT"]
+
+
+ERR_BIT = {kind: HDR[f"ERR_STATUS_{kind}_MASK"]
+           for kind in ("FABRIC", "POISON", "RETRY_LIMIT", "TIMEOUT", "LOG_OVERFLOW")}
+ERR_TYPE = {kind: HDR[f"ERR_TYPE_{kind}"] for kind in ("FABRIC", "POISON", "RETRY_LIMIT", "TIMEOUT")}
+ERR_ALL = sum(ERR_BIT.values())
+STATUS_IDLE = (HDR["STATUS_WR_IDLE_MASK"] | HDR["STATUS_RD_IDLE_MASK"]
+               | HDR["STATUS_LINK_UP_MASK"])
+
+# Parameter defaults of the specification, used where a build leaves them out
+SIZE_DEFAULTS = {"WR_TRACKERS": 128, "RD_TRACKERS": 128, "LINE_RECORDS": 256,
+                 "B_SLOTS": 256, "AR_QUEUE": 128}
+
+# Outputs that must stay low while the logic is in reset
+RESET_QUIET = ("s_axi_awready", "s_axi_wready", "s_axi_bvalid", "s_axi_arready", "s_axi_rvalid",
+               "apb_pready", "reqw_valid", "reqr_valid", "rsps_valid", "dato_valid",
+               "snp_crd", "rspa_crd", "rspc_crd", "dati_crd", "bridge_link_active",
+               "quiesce_ack", "irq")
+
+HANDSHAKES = (("aw", "s_axi_awvalid", "s_axi_awready"), ("w", "s_axi_wvalid", "s_axi_wready"),
+              ("b", "s_axi_bvalid", "s_axi_bready"), ("ar", "s_axi_arvalid", "s_axi_arready"),
+              ("r", "s_axi_rvalid", "s_axi_rready"))
+LANES = ("reqw_valid", "reqr_valid", "snp_valid", "rsps_valid", "rspa_valid", "rspc_valid",
+         "dato_valid", "dati_valid")
+
+FAST_HOME = dict(grant_latency=(4, 12), read_latency=(4, 12), comp_latency=(4, 12))
+
+
+def build_cfg_expected():
+    text = os.environ.get("AGL_BUILD_PARAMS")
+    if not text:
+        raise AssertionError("AGL_BUILD_PARAMS is not set, so BUILD_CFG cannot be checked")
+    params = {**SIZE_DEFAULTS, **json.loads(text)}
+    value = (params["MERGE_EN"] << HDR["BUILD_CFG_MERGE_EN_SHIFT"]
+             | params["RELAXED_EN"] << HDR["BUILD_CFG_RELAXED_EN_SHIFT"])
+    for name in SIZE_DEFAULTS:
+        value |= (params[name].bit_length() - 1) << HDR[f"BUILD_CFG_{name}_LOG2_SHIFT"]
+    return value, params
+
+
+# ============================================================================
+# Cycle watch
+# ============================================================================
+
+class Watch:
+    """Counts handshakes and APB completions, and runs per-cycle checks.
+
+    Sampling is on the falling edge, where every signal holds its value for
+    the cycle that ends at the next rising edge.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.count = Counter()
+        self.last = {}
+        self.apb = []
+        self.checks = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                continue
+            for name, valid, ready in HANDSHAKES:
+                if int(getattr(dut, valid).value) and int(getattr(dut, ready).value):
+                    self.count[name] += 1
+                    self.last[name] = self.cycle
+            for lane in LANES:
+                if int(getattr(dut, lane).value):
+                    self.count[lane] += 1
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
+                self.apb.append({"cycle": self.cycle, "addr": int(dut.apb_paddr.value),
+                                 "write": int(dut.apb_pwrite.value),
+                                 "slverr": int(dut.apb_pslverr.value),
+                                 "rdata": int(dut.apb_prdata.value)})
+            for check in self.checks:
+                check(self)
+
+
+# ============================================================================
+# Environment
+# ============================================================================
+
+class Control:
+    def __init__(self, dut, seed, config=None, max_cycles=40_000):
+        self.dut = dut
+        self.env = Env(dut, seed, config or HomeConfig(), max_cycles=max_cycles)
+        env = self.env
+        env.ref = FaultRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
+        env.home = FaultHome(dut, env.ref, env.home.cfg, seed, NODE_ID, bool(env.merge_en), env.log)
+        env.home.trace = env.trace
+        self.rng = random.Random(seed * 7 + 3)
+        self.watch = None
+
+    @property
+    def home(self):
+        return self.env.home
+
+    @property
+    def ref(self):
+        return self.env.ref
+
+    async def start(self):
+        await self.env.start()
+        self.watch = Watch(self.dut)
+        await self.until(lambda: int(self.dut.bridge_link_active.value), 50, "link active")
+        await self.cycles(20)
+
+    async def cycles(self, count):
+        await self.env.wait_cycles(count)
+
+    async def until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        if not condition():
+            raise AssertionError(f"{what}: not reached within {limit} cycles")
+
+    # Registers
+    async def read_reg(self, name, error=False, address=None):
+        address = offset(name) if address is None else address
+        self.env.log.info("APB read 0x%03x", address)
+        data = await self.env.apb.read(address, error_expected=error)
+        return int.from_bytes(data, "little")
+
+    async def write_reg(self, name, value, strb=0xF, error=False, address=None):
+        address = offset(name) if address is None else address
+        self.env.log.info("APB write 0x%03x 0x%08x strobes 0x%x", address, value, strb)
+        await self.env.apb.write(address, value, strb=strb, error_expected=error)
+
+    async def expect(self, name, value, mask=0xFFFFFFFF):
+        seen = await self.read_reg(name)
+        if (seen & mask) != (value & mask):
+            raise AssertionError(f"{name} reads 0x{seen:08x}, expected 0x{value & mask:08x}"
+                                 + ("" if mask == 0xFFFFFFFF else f" under mask 0x{mask:08x}"))
+        return seen
+
+    async def status(self, name):
+        return field(await self.read_reg("STATUS"), "STATUS", name)
+
+    async def pop_log(self):
+        info = await self.read_reg("ERR_LOG_INFO")
+        low = await self.read_reg("ERR_LOG_ADDR_LO")
+        high = await self.read_reg("ERR_LOG_ADDR_HI")
+        await self.write_reg("ERR_LOG_POP", 1)
+        return {"valid": field(info, "ERR_LOG_INFO", "VALID"),
+                "type": field(info, "ERR_LOG_INFO", "TYPE"),
+                "id": field(info, "ERR_LOG_INFO", "ID"),
+                "tag": field(info, "ERR_LOG_INFO", "TAG"),
+                "addr": (field(high, "ERR_LOG_ADDR_HI", "ADDR") << 32)
+                | field(low, "ERR_LOG_ADDR_LO", "ADDR")}
+
+    async def expect_log(self, kind, axi_id, tag, addr):
+        entry = await self.pop_log()
+        want = {"valid": 1, "type": ERR_TYPE[kind], "id": axi_id, "tag": tag,
+                "addr": addr & ~(LINE_BYTES - 1)}
+        if entry != want:
+            raise AssertionError(f"error log entry {fmt(entry)}, expected {fmt(want)}")
+
+    def irq(self):
+        return int(self.dut.irq.value)
+
+    # AXI
+    def data(self, size=LINE_BYTES):
+        return self.rng.randbytes(size)
+
+    def write_nowait(self, addr, data=None, awid=0, relaxed=False, burst=AxiBurstType.INCR, size=6):
+        return self.env.axi_write.init_write(addr, data if data is not None else self.data(),
+                                             awid=awid, burst=burst, size=size,
+                                             user=int(relaxed))
+
+    def read_nowait(self, addr, length=LINE_BYTES, arid=0, burst=AxiBurstType.INCR, size=6):
+        return self.env.axi_read.init_read(addr, length, arid=arid, burst=burst, size=size)
+
+    async def wait_resp(self, event, limit=5_000, what="response"):
+        await self.until(event.is_set, limit, what)
+        return response(event)
+
+    async def write_line(self, addr, data=None, awid=0, relaxed=False, burst=AxiBurstType.INCR, size=6):
+        return await self.wait_resp(self.write_nowait(addr, data, awid, relaxed, burst, size),
+                                    what=f"B for write 0x{addr:x}")
+
+    async def read_line(self, addr, length=LINE_BYTES, arid=0, burst=AxiBurstType.INCR, size=6):
+        return await self.wait_resp(self.read_nowait(addr, length, arid, burst, size),
+                                    what=f"R for read 0x{addr:x}")
+
+    def granted(self, line):
+        state = self.home.lines.get(line)
+        return (state is not None and state.grant is not None
+                and state.grant.state == "granted" and state.grant.sent_cycle is not None)
+
+    async def finish(self, limit=20_000):
+        if self.home.holding():
+            raise AssertionError("the test ended with messages still withheld")
+        await self.env.finish(limit)
+        if self.home.crd_tokens:
+            raise AssertionError(f"{self.home.crd_tokens} credit grants neither used nor returned")
+
+
+def response(event):
+    with warnings.catch_warnings():
+        warnings.simplefilter("ignore", DeprecationWarning)
+        return int(event.data.resp)
+
+
+def fmt(entry):
+    return "{" + ", ".join(f"{key}={value:#x}" for key, value in entry.items()) + "}"
+
+
+def check(condition, message):
+    if not condition:
+        raise AssertionError(message)
+
+
+def line_of(addr):
+    return addr // LINE_BYTES
+
+
+async def open_test(dut, config=None, max_cycles=40_000, **home):
+    cfg = config or HomeConfig(**home)
+    control = Control(dut, int(os.environ.get("COCOTB_RANDOM_SEED", "1")), cfg, max_cycles)
+    await control.start()
+    return control
+
+
+# ============================================================================
+# Registers
+# ============================================================================
+
+@cocotb.test()
+async def registers_access(dut):
+    ctl = await open_test(dut)
+    cfg, params = build_cfg_expected()
+
+    # Reset values
+    await ctl.expect("ID", HDR["ID_RESET"])
+    await ctl.expect("BUILD_CFG", cfg)
+    if params == {**SIZE_DEFAULTS, "MERGE_EN": 1, "RELAXED_EN": 1}:
+        check(cfg == HDR["BUILD_CFG_RESET"], "default build: header BUILD_CFG reset value differs")
+    for name in ("CTRL", "ERR_STATUS", "IRQ_ENABLE", "TIMEOUT", "RETRY_LIMIT", "ERR_LOG_COUNT",
+                 "ERR_LOG_INFO", "ERR_LOG_ADDR_LO", "ERR_LOG_ADDR_HI", "SCRATCH"):
+        await ctl.expect(name, HDR[f"{name}_RESET"])
+    await ctl.expect("ERR_LOG_POP", 0)
+    await ctl.expect("CONTAIN_FIRST", 0)
+    await ctl.expect("CONTAIN_LAST", 0)
+    await ctl.expect("STATUS", STATUS_IDLE)
+
+    # SCRATCH under every strobe pattern
+    model = 0
+    for strb in range(16):
+        value = ctl.rng.getrandbits(32)
+        await ctl.write_reg("SCRATCH", value, strb=strb)
+        lanes = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
+        model = (model & ~lanes) | (value & lanes)
+        await ctl.expect("SCRATCH", model)
+
+    # Field widths and strobes of the other RW registers
+    fields = {"IRQ_ENABLE": 0x1F, "TIMEOUT": HDR["TIMEOUT_PRESCALE_MASK"],
+              "RETRY_LIMIT": HDR["RETRY_LIMIT_LIMIT_MASK"]}
+    for name, mask in fields.items():
+        await ctl.write_reg(name, 0xFFFFFFFF)
+        await ctl.expect(name, mask)
+        await ctl.write_reg(name, 0, strb=0x1)
+        await ctl.expect(name, mask & ~0xFF)
+        await ctl.write_reg(name, 0xA5A5A5A5, strb=0x3)
+        await ctl.expect(name, 0xA5A5 & mask)
+        await ctl.write_reg(name, 0x00000000, strb=0x0)
+        await ctl.expect(name, 0xA5A5 & mask)
+        await ctl.write_reg(name, HDR[f"{name}_RESET"])
+        await ctl.expect(name, HDR[f"{name}_RESET"])
+
+    # CTRL: QUIESCE holds, CONTAIN_CLEAR reads zero
+    quiesce = HDR["CTRL_QUIESCE_MASK"]
+    clear = HDR["CTRL_CONTAIN_CLEAR_MASK"]
+    await ctl.write_reg("CTRL", quiesce | clear)
+    await ctl.expect("CTRL", quiesce)
+    await ctl.until(lambda: int(dut.quiesce_ack.value), 100, "quiesce_ack on an idle bridge")
+    await ctl.expect("STATUS", STATUS_IDLE | HDR["STATUS_QUIESCE_ACK_MASK"])
+    await ctl.write_reg("CTRL", 0, strb=0x2)
+    await ctl.expect("CTRL", quiesce)
+    await ctl.write_reg("CTRL", 0)
+    await ctl.expect("CTRL", 0)
+    await ctl.until(lambda: not int(dut.quiesce_ack.value), 20, "quiesce_ack drop")
+    await ctl.expect("STATUS", STATUS_IDLE)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "a clear with no window open set CONTAIN_OPEN")
+
+    # W1C cannot set, and no status bit raises irq_o
+    await ctl.write_reg("IRQ_ENABLE", 0x1F)
+    await ctl.write_reg("ERR_STATUS", 0xFFFFFFFF)
+    await ctl.expect("ERR_STATUS", 0)
+    await ctl.cycles(3)
+    check(ctl.irq() == 0, "irq_o set with ERR_STATUS clear")
+
+    # Log registers with an empty log
+    await ctl.write_reg("ERR_LOG_POP", 0xFFFFFFFF)
+    await ctl.expect("ERR_LOG_COUNT", 0)
+    await ctl.expect("ERR_LOG_INFO", 0)
+
+    # Read-only registers ignore writes
+    for name in ("ID", "BUILD_CFG", "ERR_LOG_COUNT", "ERR_LOG_INFO", "CONTAIN_FIRST",
+                 "CONTAIN_LAST"):
+        before = await ctl.read_reg(name)
+        await ctl.write_reg(name, ~before & 0xFFFFFFFF)
+        await ctl.expect(name, before)
+
+    await ctl.write_reg("SCRATCH", 0x5EED0042)
+
+    # Unmapped offsets: PSLVERR, zero data, no write
+    mapped = {offset(name) for name in REGISTERS}
+    unmapped = [address for address in (0x040, 0x044, 0x07C, 0x100, 0x43C, 0x800, 0xFFC)
+                if address not in mapped]
+    for address in unmapped:
+        seen = await ctl.read_reg("SCRATCH", error=True, address=address)
+        last = ctl.watch.apb[-1]
+        check(last["addr"] == address and last["slverr"] == 1,
+              f"read of unmapped 0x{address:03x} gave no PSLVERR")
+        check(seen == 0, f"read of unmapped 0x{address:03x} returned 0x{seen:08x}")
+        await ctl.write_reg("SCRATCH", 0xFFFFFFFF, error=True, address=address)
+        last = ctl.watch.apb[-1]
+        check(last["addr"] == address and last["slverr"] == 1,
+              f"write of unmapped 0x{address:03x} gave no PSLVERR")
+    await ctl.expect("SCRATCH", 0x5EED0042)
+    await ctl.expect("IRQ_ENABLE", 0x1F)
+    await ctl.expect("TIMEOUT", HDR["TIMEOUT_RESET"])
+    await ctl.expect("CTRL", 0)
+
+    # Mapped accesses never error
+    for record in ctl.watch.apb:
+        if record["addr"] & ~3 in mapped:
+            check(record["slverr"] == 0, f"PSLVERR on mapped offset 0x{record['addr']:03x}")
+
+    # A write and a read still flow
+    addr = 0x0000_0004_0000
+    check(await ctl.write_line(addr) == RESP_OKAY, "write after register tests")
+    check(await ctl.read_line(addr) == RESP_OKAY, "read after register tests")
+    await ctl.finish()
+
+    # Address bits 1:0 are ignored, so a byte offset reaches the same register
+    check(await ctl.read_reg("SCRATCH", address=offset("SCRATCH") + 2) == 0x5EED0042,
+          "SCRATCH at a byte offset of 2 reads differently")
+
+
+# ============================================================================
+# Error cases
+# ============================================================================
+
+@cocotb.test()
+async def error_on_write_grant(dut):
+    ctl = await open_test(dut)
+    await ctl.write_reg("IRQ_ENABLE", 0x1F)
+    addr = 0xA5A5_0001_2340
+    line = line_of(addr)
+
+    ctl.home.inject(line, "error")
+    ctl.ref.plan_write(addr, RESP_SLVERR, commit=False)
+    check(await ctl.write_line(addr, awid=0x5C) == RESP_SLVERR, "B after ERROR is not SLVERR")
+    await ctl.cycles(5)
+    check(not ctl.home.commit_of(line), "a line that got ERROR was committed")
+
+    # Sticky bit, interrupt and W1C
+    await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"])
+    check(ctl.irq() == 1, "irq_o low with FABRIC set and enabled")
+    await ctl.write_reg("IRQ_ENABLE", 0x1F & ~ERR_BIT["FABRIC"])
+    await ctl.cycles(3)
+    check(ctl.irq() == 0, "irq_o high with FABRIC masked")
+    await ctl.write_reg("IRQ_ENABLE", 0x1F)
+    await ctl.write_reg("ERR_STATUS", 0)
+    await ctl.write_reg("ERR_STATUS", ERR_ALL & ~ERR_BIT["FABRIC"])
+    await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"])
+    await ctl.cycles(3)
+    check(ctl.irq() == 1, "irq_o dropped on a W1C of other bits")
+    await ctl.write_reg("ERR_STATUS", ERR_BIT["FABRIC"])
+    await ctl.expect("ERR_STATUS", 0)
+    await ctl.cycles(3)
+    check(ctl.irq() == 0, "irq_o still high after W1C")
+
+    # Log entry, then an empty log
+    await ctl.expect("ERR_LOG_COUNT", 1)
+    await ctl.expect_log("FABRIC", 0x5C, ctl.home.tag_of(line), addr)
+    await ctl.expect("ERR_LOG_COUNT", 0)
+    info = await ctl.read_reg("ERR_LOG_INFO")
+    check(field(info, "ERR_LOG_INFO", "VALID") == 0, "ERR_LOG_INFO valid with an empty log")
+
+    # The failed strict write opened containment at its own number
+    check(await ctl.status("CONTAIN_OPEN") == 1, "containment not open after a failed strict write")
+    await ctl.expect("CONTAIN_FIRST", 1)
+    await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    check(await ctl.status("CONTAIN_OPEN") == 0, "containment still open after the clear")
+    await ctl.expect("CONTAIN_LAST", 1)
+
+    # The same line is usable again
+    check(await ctl.write_line(addr, awid=0x5C) == RESP_OKAY, "write after the clear")
+    check(await ctl.read_line(addr, arid=0x5C) == RESP_OKAY, "read back after the clear")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def error_on_read(dut):
+    ctl = await open_test(dut)
+    await ctl.write_reg("IRQ_ENABLE", ERR_BIT["FABRIC"])
+    addr = 0x0000_7777_0080
+    line = line_of(addr)
+
+    ctl.home.inject(line, "error", read=True)
+    ctl.ref.plan_read(addr, RESP_SLVERR, "zero")
+    check(await ctl.read_line(addr, length=LINE_BYTES, arid=0x33, size=5) == RESP_SLVERR,
+          "R after ERROR is not SLVERR")
+    await ctl.cycles(5)
+    check(ctl.irq() == 1, "irq_o low after a read error")
+    await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"])
+    await ctl.expect("ERR_LOG_COUNT", 1)
+    tag = ctl.home.tag_of(line, read=True)
+    check(tag is not None and tag & 0x100, "the home saw no READ for the line")
+    await ctl.expect_log("FABRIC", 0x33, tag, addr)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "a read error opened containment")
+
+    # Next read of the line and a strict write behind it are normal
+    check(await ctl.read_line(addr, arid=0x33) == RESP_OKAY, "second read of the line")
+    check(await ctl.write_line(addr + LINE_BYTES, awid=1) == RESP_OKAY, "write after a read error")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def comp_with_error(dut):
+    ctl = await open_test(dut)
+    addr = 0x0000_0123_4500
+    line = line_of(addr)
+
+    ctl.home.inject(line, "comp_error")
+    ctl.ref.plan_write(addr, RESP_SLVERR, commit=True)
+    check(await ctl.write_line(addr, awid=0x41) == RESP_SLVERR, "B after COMP error is not SLVERR")
+    check(len(ctl.home.commit_of(line)) == 1, "the line was not committed exactly once")
+    await ctl.cycles(5)
+    await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"])
+    await ctl.expect("ERR_LOG_COUNT", 1)
+    await ctl.expect_log("FABRIC", 0x41, ctl.home.commit_of(line)[0]["tag"], addr)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "a committed line opened containment")
+
+    # Committed data is visible, and strict writes continue
+    check(await ctl.read_line(addr) == RESP_OKAY, "read of the committed line")
+    check(await ctl.write_line(addr + LINE_BYTES) == RESP_OKAY, "strict write after COMP error")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def poison_on_read_data(dut):
+    ctl = await open_test(dut)
+    await ctl.write_reg("IRQ_ENABLE", ERR_BIT["POISON"])
+    addr = 0x0000_0055_6600
+    line = line_of(addr)
+    check(await ctl.write_line(addr) == RESP_OKAY, "setup write")
+
+    ctl.home.inject(line, "poison", read=True)
+    ctl.ref.plan_read(addr, RESP_SLVERR, "home")
+    check(await ctl.read_line(addr, arid=0x07) == RESP_SLVERR, "poisoned READ_DATA gave no SLVERR")
+    await ctl.cycles(5)
+    check(ctl.irq() == 1, "irq_o low after poison")
+    await ctl.expect("ERR_STATUS", ERR_BIT["POISON"])
+    await ctl.expect_log("POISON", 0x07, ctl.home.tag_of(line, read=True), addr)
+    check(await ctl.read_line(addr, arid=0x07) == RESP_OKAY, "clean read after poison")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def poison_on_grant_data(dut):
+    ctl = await open_test(dut)
+    check(ctl.env.merge_en, "this test needs the merge engine")
+    addr = 0x0000_0099_0040
+    line = line_of(addr)
+
+    # A partial line asks GRANT_PART and is answered with poisoned GRANT_DATA
+    ctl.home.inject(line, "poison")
+    ctl.ref.plan_write(addr, RESP_SLVERR, commit=True)
+    check(await ctl.write_line(addr + 16, ctl.data(24), awid=0x12) == RESP_SLVERR,
+          "poisoned GRANT_DATA gave no B SLVERR")
+    commits = ctl.home.commit_of(line)
+    check(len(commits) == 1, "the merged line was not committed exactly once")
+    check(commits[0]["poison"] == 1, "the merged line was committed without poison")
+    check(commits[0]["mask"] == (1 << LINE_BYTES) - 1, "the merged line was not committed whole")
+    await ctl.cycles(5)
+    await ctl.expect("ERR_STATUS", ERR_BIT["POISON"])
+    await ctl.expect_log("POISON", 0x12, commits[0]["tag"], addr)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "a committed poisoned line opened containment")
+    check(await ctl.write_line(addr + LINE_BYTES) == RESP_OKAY, "strict write after poison")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def retry_limit_and_reissue(dut):
+    ctl = await open_test(dut, credit_grant_delay=(10, 30))
+    await ctl.write_reg("IRQ_ENABLE", ERR_BIT["RETRY_LIMIT"])
+    addr = 0x0000_0031_0000
+    line = line_of(addr)
+
+    # A limit of zero fails the line on its first RETRY
+    await ctl.write_reg("RETRY_LIMIT", 0)
+    ctl.home.inject(line, "retry_fail")
+    ctl.ref.plan_write(addr, RESP_SLVERR, commit=False)
+    check(await ctl.write_line(addr, awid=0x21) == RESP_SLVERR, "B past the retry limit is not SLVERR")
+    await ctl.until(lambda: ctl.home.crd_returns == 1, 200, "CRD_RETURN for the failed line")
+    check(not ctl.home.commit_of(line), "a line past the retry limit was committed")
+    await ctl.cycles(5)
+    check(ctl.irq() == 1, "irq_o low after the retry limit")
+    await ctl.expect("ERR_STATUS", ERR_BIT["RETRY_LIMIT"])
+    await ctl.expect_log("RETRY_LIMIT", 0x21, ctl.home.tag_of(line), addr)
+    check(await ctl.status("CONTAIN_OPEN") == 1, "the retry limit did not open containment")
+    await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    await ctl.write_reg("ERR_STATUS", ERR_ALL)
+
+    # A limit of one allows the same RETRY, and the credited reissue commits
+    await ctl.write_reg("RETRY_LIMIT", 1)
+    before = len(ctl.home.requests)
+    ctl.home.inject(line, "retry")
+    check(await ctl.write_line(addr, awid=0x21) == RESP_OKAY, "one RETRY under a limit of one failed")
+    requests = [request for request in ctl.home.requests[before:] if request[3] == line]
+    check([request[4] for request in requests] == [0, 1],
+          f"expected a request and one credited reissue, saw {requests}")
+    check(ctl.home.crd_returns == 1, "a used credit grant came back as CRD_RETURN")
+    await ctl.expect("ERR_STATUS", 0)
+    await ctl.finish()
+
+
+@cocotb.test()
+async def timeout_late_responses(dut):
+    ctl = await open_test(dut, **FAST_HOME)
+    await ctl.write_reg("IRQ_ENABLE", ERR_BIT["TIMEOUT"])
+    home = ctl.home
+
+    # TIMEOUT of zero never times out
+    await ctl.write_reg("TIMEOUT", 0)
+    addr = 0x0000_0200_0000
+    home.inject(line_of(addr), "hold")
+    pending = ctl.write_nowait(addr)
+    await ctl.cycles(600)
+    check(not pending.is_set(), "a write timed out with TIMEOUT at zero")
+    home.release()
+    check(await ctl.wait_resp(pending) == RESP_OKAY, "held write after release")
+
+    # Two prescales, each timing out after three to four ticks
+    for prescale in (31, 63):
+        await ctl.write_reg("TIMEOUT", prescale)
+        addr += 0x1000
+        line = line_of(addr)
+        home.inject(line, "hold")
+        ctl.ref.plan_write(addr, RESP_SLVERR, commit=False)
+        pending = ctl.write_nowait(addr, awid=0x61)
+        await ctl.until(lambda: home.request_cycle(line) is not None, 200, "grant request")
+        start = ctl.watch.cycle
+        await ctl.until(pending.is_set, 10 * (prescale + 1), "timeout of a held grant")
+        elapsed = ctl.watch.cycle - start
+        period = prescale + 1
+        check(3 * period - 2 <= elapsed <= 4 * period + 30,
+              f"TIMEOUT {prescale}: B after {elapsed} cycles, expected {3 * period} to {4 * period}")
+        check(response(pending) == RESP_SLVERR, "timed-out write is not SLVERR")
+        await ctl.cycles(5)
+        check(ctl.irq() == 1, "irq_o low after a timeout")
+        await ctl.expect("ERR_STATUS", ERR_BIT["TIMEOUT"])
+        await ctl.expect_log("TIMEOUT", 0x61, home.tag_of(line), addr)
+        await ctl.write_reg("ERR_STATUS", ERR_ALL)
+        check(await ctl.status("CONTAIN_OPEN") == 1, "a timed-out write did not open containment")
+        await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+
+        # A same-line write waits for the orphan
+        follow = ctl.write_nowait(addr, awid=0x62)
+        cancels = len(home.cancels)
+
+        # New traffic reuses trackers, records and B slots
+        events = [ctl.write_nowait(0x0000_0300_0000 + prescale * 0x10000 + index * LINE_BYTES,
+                                   awid=index % 4) for index in range(72)]
+        events += [ctl.read_nowait(0x0000_0300_0000 + prescale * 0x10000 + index * LINE_BYTES,
+                                   arid=8) for index in range(0, 72, 9)]
+        for event in events:
+            check(await ctl.wait_resp(event) == RESP_OKAY, "new traffic during an orphan")
+        check(not follow.is_set(), "a same-line write finished before the late GRANT")
+        check(len([request for request in home.requests if request[3] == line]) == 1,
+              "a same-line request was sent while the orphan held the line")
+
+        # Late GRANT is answered with CANCEL, then the follower runs
+        home.release()
+        await ctl.until(lambda: len(home.cancels) > cancels, 200, "CANCEL of the late GRANT")
+        check(home.cancels[-1]["addr"] == line and home.cancels[-1]["tag"] == home.tag_of(line)
+              or any(msg["addr"] == line for msg in home.cancels[cancels:]),
+              "the CANCEL names another line")
+        check(await ctl.wait_resp(follow) == RESP_OKAY, "same-line write after the orphan ended")
+
+    # A commit whose COMP comes late counts as committed
+    await ctl.write_reg("TIMEOUT", 31)
+    addr = 0x0000_0400_0000
+    line = line_of(addr)
+    home.inject(line, "hold_comp")
+    ctl.ref.plan_write(addr, RESP_SLVERR, commit=True)
+    check(await ctl.write_line(addr, awid=0x63) == RESP_SLVERR, "late COMP gave no SLVERR")
+    check(len(home.commit_of(line)) == 1, "the line whose COMP was late was not committed")
+    await ctl.cycles(5)
+    await ctl.expect_log("TIMEOUT", 0x63, home.commit_of(line)[0]["tag"], addr)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "a committed line opened containment")
+    follow = ctl.write_nowait(addr, awid=0x63)
+    events = [ctl.write_nowait(0x0000_0500_0000 + index * LINE_BYTES, awid=5) for index in range(72)]
+    for event in events:
+        check(await ctl.wait_resp(event) == RESP_OKAY, "new traffic while a COMP is late")
+    check(len(home.commit_of(line)) == 1, "a same-line commit went out before the late COMP")
+    home.release()
+    check(await ctl.wait_resp(follow) == RESP_OKAY, "same-line write after the late COMP")
+
+    # A read whose data comes late
+    addr = 0x0000_0600_0000
+    line = line_of(addr)
+    home.inject(line, "hold", read=True)
+    ctl.ref.plan_read(addr, RESP_SLVERR, "any")
+    check(await ctl.read_line(addr, arid=0x64) == RESP_SLVERR, "timed-out read is not SLVERR")
+    await ctl.cycles(5)
+    await ctl.expect_log("TIMEOUT", 0x64, home.tag_of(line, read=True), addr)
+    events = [ctl.read_nowait(0x0000_0700_0000 + index * LINE_BYTES, arid=index % 3)
+              for index in range(40)]
+    for event in events:
+        check(await ctl.wait_resp(event) == RESP_OKAY, "reads while READ_DATA is late")
+    home.release()
+    await ctl.cycles(40)
+    check(await ctl.read_line(addr, arid=0x64) == RESP_OKAY, "read after late READ_DATA")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def error_log_overflow(dut):
+    ctl = await open_test(dut)
+    await ctl.write_reg("IRQ_ENABLE", ERR_BIT["LOG_OVERFLOW"])
+    ctl.home.error_delay = (3, 3)
+    base = 0x0000_0808_0000
+    count = 10
+    for index in range(count):
+        addr = base + index * 0x1000
+        ctl.home.inject(line_of(addr), "error", read=True)
+        ctl.ref.plan_read(addr, RESP_SLVERR, "zero")
+        check(await ctl.read_line(addr, arid=index) == RESP_SLVERR, f"read error {index}")
+    await ctl.cycles(5)
+    depth = HDR["ERR_LOG_DEPTH"]
+    await ctl.expect("ERR_LOG_COUNT", depth)
+    await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"] | ERR_BIT["LOG_OVERFLOW"])
+    check(ctl.irq() == 1, "irq_o low with LOG_OVERFLOW enabled")
+
+    # The oldest entries stay, the later ones were dropped
+    for index in range(depth):
+        addr = base + index * 0x1000
+        await ctl.expect_log("FABRIC", index, ctl.home.tag_of(line_of(addr), read=True), addr)
+    await ctl.expect("ERR_LOG_COUNT", 0)
+    await ctl.write_reg("ERR_STATUS", ERR_BIT["LOG_OVERFLOW"])
+    await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"])
+    await ctl.cycles(3)
+    check(ctl.irq() == 0, "irq_o high after LOG_OVERFLOW cleared")
+    await ctl.finish()
+
+
+# ============================================================================
+# Containment
+# ============================================================================
+
+@cocotb.test()
+async def containment_window_clear(dut):
+    ctl = await open_test(dut, grant_latency=(5, 10), read_latency=(5, 10), comp_latency=(5, 10))
+    home = ctl.home
+    lines = {name: 0x0000_0C00_0000 + index * 0x1000 for index, name in enumerate("ABCDEFGH")}
+
+    # Sequence 1 commits normally
+    check(await ctl.write_line(lines["A"]) == RESP_OKAY, "first strict write")
+
+    # Sequence 2 fails late, sequence 3 is granted behind it, a read waits on 3
+    home.inject(line_of(lines["B"]), "hold_error")
+    ctl.ref.plan_write(lines["B"])
+    ctl.ref.plan_write(lines["C"])
+    ctl.ref.plan_read(lines["C"], RESP_SLVERR, "zero")
+    failing = ctl.write_nowait(lines["B"], awid=1)
+    younger = ctl.write_nowait(lines["C"], awid=2)
+    stamped = ctl.read_nowait(lines["C"], arid=3)
+    await ctl.until(lambda: ctl.granted(line_of(lines["C"])), 300, "grant of the younger write")
+    await ctl.cycles(20)
+    check(not home.commit_of(line_of(lines["C"])), "a strict write passed an older uncommitted one")
+    check(not (failing.is_set() or younger.is_set() or stamped.is_set()),
+          "a response came before the ERROR")
+
+    home.release()
+    check(await ctl.wait_resp(failing) == RESP_SLVERR, "failing write")
+    check(await ctl.wait_resp(younger) == RESP_SLVERR, "younger strict write in the window")
+    check(await ctl.wait_resp(stamped) == RESP_SLVERR, "read stamped in the window")
+    check(any(msg["addr"] == line_of(lines["C"]) for msg in home.cancels),
+          "the granted younger write sent no CANCEL")
+    check(await ctl.status("CONTAIN_OPEN") == 1, "containment not open")
+    await ctl.expect("CONTAIN_FIRST", 2)
+
+    # Relaxed writes proceed inside the window
+    check(await ctl.write_line(lines["H"], relaxed=True) == RESP_OKAY, "relaxed write in the window")
+
+    # Sequence 4 waits for its grant while software clears the window
+    home.inject(line_of(lines["D"]), "hold")
+    ctl.ref.plan_write(lines["D"])
+    ctl.ref.plan_read(lines["D"], RESP_SLVERR, "zero")
+    waiting = ctl.write_nowait(lines["D"], awid=1)
+    waiting_read = ctl.read_nowait(lines["D"], arid=4)
+    await ctl.until(lambda: home.request_cycle(line_of(lines["D"])) is not None, 200, "request")
+    await ctl.cycles(20)
+    await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    check(await ctl.status("CONTAIN_OPEN") == 0, "containment open after the clear")
+    await ctl.expect("CONTAIN_LAST", 4)
+
+    # After the clear: a read with no newer strict write, a strict write, a read behind it
+    fresh_read = ctl.read_nowait(lines["F"], arid=5)
+    after = ctl.write_nowait(lines["E"], awid=6)
+    behind = ctl.read_nowait(lines["E"], arid=7)
+    check(await ctl.write_line(lines["G"], awid=8, relaxed=True) == RESP_OKAY, "relaxed write")
+    await ctl.cycles(20)
+    check(not any(event.is_set() for event in (waiting, waiting_read, fresh_read, after, behind)),
+          "a response passed the strict write still waiting for its grant")
+
+    home.release()
+    check(await ctl.wait_resp(waiting) == RESP_SLVERR, "strict write numbered up to the clear")
+    check(await ctl.wait_resp(waiting_read) == RESP_SLVERR, "read stamped before the clear")
+    check(await ctl.wait_resp(fresh_read) == RESP_OKAY, "read accepted after the clear")
+    check(await ctl.wait_resp(after) == RESP_OKAY, "strict write accepted after the clear")
+    check(await ctl.wait_resp(behind) == RESP_OKAY, "read behind the new strict write")
+    for name in "BCD":
+        check(not home.commit_of(line_of(lines[name])), f"failed line {name} was committed")
+    check(any(msg["addr"] == line_of(lines["D"]) for msg in home.cancels),
+          "the late grant of a window line got no CANCEL")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def relaxed_fail_then_strict_flag(dut):
+    ctl = await open_test(dut, grant_latency=(5, 10), read_latency=(5, 10), comp_latency=(5, 10))
+    home = ctl.home
+    data_addr = 0x0000_0D00_0000
+    flag_addr = 0x0000_0D00_1000
+
+    home.inject(line_of(data_addr), "hold_error")
+    ctl.ref.plan_write(data_addr)
+    ctl.ref.plan_write(flag_addr)
+    ctl.ref.plan_read(flag_addr, RESP_SLVERR, "zero")
+    data = ctl.write_nowait(data_addr, awid=1, relaxed=True)
+    flag = ctl.write_nowait(flag_addr, awid=2)
+    reader = ctl.read_nowait(flag_addr, arid=3)
+    await ctl.until(lambda: ctl.granted(line_of(flag_addr)), 300, "grant of the flag")
+    await ctl.cycles(20)
+    check(not home.commit_of(line_of(flag_addr)), "the flag committed ahead of its data")
+
+    home.release()
+    check(await ctl.wait_resp(data) == RESP_SLVERR, "failed relaxed data write")
+    check(await ctl.wait_resp(flag) == RESP_SLVERR, "strict flag behind failed data")
+    check(await ctl.wait_resp(reader) == RESP_SLVERR, "read of the flag behind failed data")
+    check(not home.commit_of(line_of(flag_addr)), "the flag became visible without its data")
+    check(await ctl.status("CONTAIN_OPEN") == 1, "containment not open")
+    await ctl.expect("CONTAIN_FIRST", 1)
+
+    await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    check(await ctl.write_line(data_addr, relaxed=True) == RESP_OKAY, "data write after the clear")
+    check(await ctl.write_line(flag_addr) == RESP_OKAY, "flag write after the clear")
+    check(await ctl.read_line(flag_addr) == RESP_OKAY, "flag read after the clear")
+    await ctl.finish()
+
+
+# ============================================================================
+# Rejected bursts and reuse of a failed line
+# ============================================================================
+
+@cocotb.test()
+async def fixed_write_then_read_completes(dut):
+    ctl = await open_test(dut)
+    addr = 0x0000_0E00_0000
+    line = line_of(addr)
+
+    check(await ctl.write_line(addr, ctl.data(2 * LINE_BYTES), awid=4, burst=AxiBurstType.FIXED)
+          == RESP_SLVERR, "FIXED write is not SLVERR")
+    check(await ctl.read_line(addr, 2 * LINE_BYTES, arid=4) == RESP_OKAY,
+          "read behind a FIXED write")
+    ctl.ref.plan_read(addr, RESP_SLVERR, "zero")
+    check(await ctl.read_line(addr, 2 * LINE_BYTES, arid=4, burst=AxiBurstType.FIXED)
+          == RESP_SLVERR, "FIXED read is not SLVERR")
+    check(not any(request[3] == line and request[1] != 5 for request in ctl.home.requests),
+          "a rejected write reached the fabric")
+    check(not ctl.home.commit_of(line), "a rejected write was committed")
+    await ctl.expect("ERR_STATUS", 0)
+    await ctl.expect("ERR_LOG_COUNT", 0)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "a rejected burst opened containment")
+    check(await ctl.write_line(addr + LINE_BYTES, awid=4) == RESP_OKAY, "strict write after FIXED")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def failure_then_same_line(dut):
+    ctl = await open_test(dut, **FAST_HOME)
+    check(ctl.env.relaxed_en, "this test needs relaxed ordering")
+    home = ctl.home
+    await ctl.write_reg("TIMEOUT", 31)
+
+    # The follower is relaxed, so it runs while the window is open
+    for index, action in enumerate(("error", "retry_fail", "hold")):
+        addr = 0x0000_0F00_0000 + index * 0x1000
+        line = line_of(addr)
+        await ctl.write_reg("RETRY_LIMIT", 0 if action == "retry_fail" else 8)
+        home.inject(line, action)
+        ctl.ref.plan_write(addr)
+        first = ctl.write_nowait(addr, awid=1)
+        second = ctl.write_nowait(addr, awid=2, relaxed=True)
+        check(await ctl.wait_resp(first) == RESP_SLVERR, f"{action}: first write")
+        if action == "hold":
+            await ctl.cycles(30)
+            check(not second.is_set(), "hold: the follower passed the orphan")
+            home.release()
+        check(await ctl.wait_resp(second, 2_000) == RESP_OKAY, f"{action}: same-line write")
+        check(len(home.commit_of(line)) == 1, f"{action}: expected one commit of the line")
+        await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    await ctl.until(lambda: home.crd_returns == 1, 200, "CRD_RETURN of the failed line")
+    await ctl.finish()
+
+
+# ============================================================================
+# Quiesce
+# ============================================================================
+
+async def quiesce_case(dut, by_register):
+    ctl = await open_test(dut, grant_latency=(40, 80), snoop_rate=0.2, enforce_snoop_bound=True)
+    home = ctl.home
+    env = ctl.env
+    dut.quiesce_req.value = 0
+
+    # Writes whose W beats are held back, and reads behind them
+    env.axi_write.w_channel.pause = True
+    writes = [ctl.write_nowait(0x0000_1000_0000 + index * 0x400, ctl.data(4 * LINE_BYTES),
+                               awid=index % 3) for index in range(6)]
+    reads = [ctl.read_nowait(0x0000_1000_0000 + index * 0x400, 2 * LINE_BYTES, arid=4)
+             for index in range(3)]
+    await ctl.until(lambda: ctl.watch.count["aw"] == 6 and ctl.watch.count["ar"] == 3, 200,
+                    "AW and AR acceptance")
+
+    # Request quiesce, then release W
+    if by_register:
+        await ctl.write_reg("CTRL", HDR["CTRL_QUIESCE_MASK"])
+    else:
+        dut.quiesce_req.value = 1
+    requested = ctl.watch.cycle
+    state = {"blocked": False}
+    snoops = home.stats["snoops"]
+
+    def no_acceptance(watch):
+        if watch.cycle - requested > 3 and not state["blocked"]:
+            if watch.last.get("aw", 0) > requested + 3 or watch.last.get("ar", 0) > requested + 3:
+                raise AssertionError(f"cycle {watch.cycle}: AW or AR accepted during quiesce")
+
+    def ack_only_when_drained(watch):
+        if int(dut.quiesce_ack.value) and not state["blocked"]:
+            if not (env.axi_write.idle() and env.axi_read.idle()) or home.busy():
+                raise AssertionError(f"cycle {watch.cycle}: quiesce_ack with traffic in flight")
+
+    ctl.watch.checks += [no_acceptance, ack_only_when_drained]
+    w_before = ctl.watch.count["w"]
+    await ctl.cycles(5)
+    env.axi_write.w_channel.pause = False
+
+    # New AW and AR are presented but must wait
+    late_write = ctl.write_nowait(0x0000_1100_0000, awid=7)
+    late_read = ctl.read_nowait(0x0000_1100_0040, arid=7)
+    state["late"] = True
+    await ctl.until(lambda: int(dut.quiesce_ack.value), 3_000, "quiesce_ack")
+    check(ctl.watch.count["w"] - w_before == 24, "W beats of accepted writes were not all taken")
+    for event in writes + reads:
+        check(event.is_set(), "quiesce_ack before every accepted transfer answered")
+        check(response(event) == RESP_OKAY, "a transfer failed across quiesce")
+    check(home.stats["snoops"] > snoops, "no snoop was answered while quiescing")
+    check(not late_write.is_set() and not late_read.is_set(), "a new transfer ran during quiesce")
+    status = await ctl.read_reg("STATUS")
+    for name in ("QUIESCE_ACK", "WR_IDLE", "RD_IDLE"):
+        check(field(status, "STATUS", name) == 1, f"STATUS.{name} clear while quiesced")
+    await ctl.cycles(30)
+    check(int(dut.quiesce_ack.value) == 1, "quiesce_ack dropped while requested")
+    check(not late_write.is_set() and not late_read.is_set(), "a new transfer ran during quiesce")
+
+    # Release
+    state["blocked"] = True
+    if by_register:
+        await ctl.write_reg("CTRL", 0)
+    else:
+        dut.quiesce_req.value = 0
+    await ctl.until(lambda: not int(dut.quiesce_ack.value), 10, "quiesce_ack drop")
+    check(await ctl.wait_resp(late_write) == RESP_OKAY, "write held by quiesce")
+    check(await ctl.wait_resp(late_read) == RESP_OKAY, "read held by quiesce")
+    check(await ctl.status("QUIESCE_ACK") == 0, "STATUS.QUIESCE_ACK set after release")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def quiesce_by_pin(dut):
+    await quiesce_case(dut, by_register=False)
+
+
+@cocotb.test()
+async def quiesce_by_register(dut):
+    await quiesce_case(dut, by_register=True)
+
+
+# ============================================================================
+# Reset
+# ============================================================================
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    ctl = await open_test(dut, snoop_rate=0.05, grant_latency=(10, 40), read_latency=(10, 40))
+    env = ctl.env
+    watch = ctl.watch
+
+    # Registers and the log away from their reset values
+    await ctl.write_reg("SCRATCH", 0xDEADBEEF)
+    await ctl.write_reg("IRQ_ENABLE", 0x1F)
+    await ctl.write_reg("TIMEOUT", 0x123)
+    await ctl.write_reg("RETRY_LIMIT", 3)
+    addr = 0x0000_2000_0000
+    ctl.home.inject(line_of(addr), "error", read=True)
+    ctl.ref.plan_read(addr, RESP_SLVERR, "zero")
+    check(await ctl.read_line(addr) == RESP_SLVERR, "read error before reset")
+    await ctl.cycles(5)
+    check(ctl.irq() == 1, "irq_o low before reset")
+
+    # Traffic on every channel
+    for index in range(24):
+        ctl.write_nowait(0x0000_2100_0000 + index * 0x400, ctl.data(4 * LINE_BYTES), awid=index % 5)
+        ctl.read_nowait(0x0000_2200_0000 + index * 0x400, 2 * LINE_BYTES, arid=index % 4)
+    start = Counter(watch.count)
+    await ctl.cycles(120)
+    moved = {name: watch.count[name] - start[name] for name in
+             ("aw", "w", "b", "ar", "r") + LANES}
+    idle = [name for name, count in moved.items() if count == 0]
+    check(not idle, f"no traffic on {idle} before reset")
+    check(not env.axi_write.idle() and not env.axi_read.idle(), "traffic drained before reset")
+
+    # Assert reset between edges, and sample outputs at once and on every edge
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await Timer(100, unit="ps")
+    quiet_outputs(dut, "right after reset assertion")
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        quiet_outputs(dut, "in reset")
+    await FallingEdge(dut.clk)
+
+    # Fresh checker; the home resets itself while rst_n is low
+    env.ref = FaultRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
+    env.home.ref = env.ref
+    dut.rst_n.value = 1
+
+    # The logic leaves reset on the second edge with rst_n high. Values are read
+    # after each edge settles, so they hold for the cycle that follows it.
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    quiet_outputs(dut, "after the first edge with rst_n high")
+    await FallingEdge(dut.clk)
+    first_addr = 0x0000_2300_0000
+    first_write = ctl.write_nowait(first_addr, awid=9)
+    first_read = ctl.read_nowait(first_addr + 0x1000, arid=9)
+    apb_count = len(watch.apb)
+    env.apb.read_nowait(offset("SCRATCH"))
+
+    presented = {}
+    accepted = {}
+    for edge in range(2, 9):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        for name, valid, ready in (("aw", "s_axi_awvalid", "s_axi_awready"),
+                                   ("ar", "s_axi_arvalid", "s_axi_arready"),
+                                   ("apb", "apb_psel", "apb_pready")):
+            if int(getattr(dut, valid).value):
+                presented.setdefault(name, edge)
+                complete = int(getattr(dut, ready).value)
+                if name == "apb":
+                    complete = complete and int(dut.apb_penable.value)
+                if complete:
+                    accepted.setdefault(name, edge)
+    await FallingEdge(dut.clk)
+    for name in ("aw", "ar", "apb"):
+        check(presented.get(name) == 2,
+              f"{name} was first presented after edge {presented.get(name)}, not after edge 2")
+    check(accepted.get("aw", 99) <= 4, f"AW accepted in the cycle after edge {accepted.get('aw')}")
+    check(accepted.get("ar", 99) <= 4, f"AR accepted in the cycle after edge {accepted.get('ar')}")
+    check(accepted.get("apb") == 3, f"APB access completed after edge {accepted.get('apb')}")
+    await env.apb.wait()
+    check(len(watch.apb) > apb_count and watch.apb[apb_count]["rdata"] == 0
+          and watch.apb[apb_count]["slverr"] == 0, "SCRATCH did not read zero after reset")
+
+    check(await ctl.wait_resp(first_write) == RESP_OKAY, "write in the first cycle after reset")
+    check(await ctl.wait_resp(first_read) == RESP_OKAY, "read in the first cycle after reset")
+
+    # Every register back at its reset value
+    await ctl.until(lambda: int(dut.bridge_link_active.value), 20, "link active after reset")
+    for name in ("CTRL", "ERR_STATUS", "IRQ_ENABLE", "TIMEOUT", "RETRY_LIMIT", "ERR_LOG_COUNT",
+                 "ERR_LOG_INFO", "ERR_LOG_ADDR_LO", "ERR_LOG_ADDR_HI", "SCRATCH"):
+        await ctl.expect(name, HDR[f"{name}_RESET"])
+    await ctl.expect("CONTAIN_FIRST", 0)
+    await ctl.expect("STATUS", STATUS_IDLE)
+    check(ctl.irq() == 0, "irq_o set after reset")
+
+    # Traffic after reset
+    events = [ctl.write_nowait(0x0000_2400_0000 + index * LINE_BYTES, awid=index % 3)
+              for index in range(16)]
+    events += [ctl.read_nowait(0x0000_2400_0000 + index * LINE_BYTES, arid=index % 3)
+               for index in range(16)]
+    for event in events:
+        check(await ctl.wait_resp(event) == RESP_OKAY, "traffic after reset")
+    await ctl.finish()
+
+
+def quiet_outputs(dut, when):
+    loud = [name for name in RESET_QUIET if int(getattr(dut, name).value) != 0]
+    if loud:
+        raise AssertionError(f"{when}: {loud} not low")
