@@ -22,6 +22,7 @@ HELD = 1 << 40
 class WritePlan:
     resp: int = RESP_OKAY
     commit: bool = True
+    complete: bool = True
 
 
 @dataclass
@@ -42,8 +43,8 @@ class FaultRefModel(RefModel):
         self.dropped = set()
 
     # Plans, matched to AW and AR by start address in acceptance order
-    def plan_write(self, addr, resp=RESP_SLVERR, commit=False):
-        self.waiting_write_plans.setdefault(addr, deque()).append(WritePlan(resp, commit))
+    def plan_write(self, addr, resp=RESP_SLVERR, commit=False, complete=True):
+        self.waiting_write_plans.setdefault(addr, deque()).append(WritePlan(resp, commit, complete))
 
     def plan_read(self, addr, resp=RESP_SLVERR, data="zero"):
         self.waiting_read_plans.setdefault(addr, deque()).append(ReadPlan(resp, data))
@@ -119,6 +120,8 @@ class FaultRefModel(RefModel):
             if self.fails(line):
                 if line.committed:
                     self._error(f"cycle {cycle}: {line} committed, but it must fail")
+            elif plan is not None and not plan.complete:
+                continue
             elif line.comp_cycle is None or line.comp_cycle >= cycle:
                 self._error(f"cycle {cycle}: B for {txn} before the COMP of {line}")
         return txn

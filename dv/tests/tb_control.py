@@ -102,6 +102,7 @@ class Watch:
         self.count = Counter()
         self.last = {}
         self.apb = []
+        self.setup = None
         self.checks = []
         cocotb.start_soon(self._run())
 
@@ -119,11 +120,14 @@ class Watch:
             for lane in LANES:
                 if int(getattr(dut, lane).value):
                     self.count[lane] += 1
+            if int(dut.apb_psel.value) and not int(dut.apb_penable.value):
+                self.setup = self.cycle
             if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
                 self.apb.append({"cycle": self.cycle, "addr": int(dut.apb_paddr.value),
                                  "write": int(dut.apb_pwrite.value),
                                  "slverr": int(dut.apb_pslverr.value),
-                                 "rdata": int(dut.apb_prdata.value)})
+                                 "rdata": int(dut.apb_prdata.value),
+                                 "wait": self.cycle - (self.setup or 0) - 1})
             for check in self.checks:
                 check(self)
 
@@ -235,6 +239,10 @@ class Control:
     async def read_line(self, addr, length=LINE_BYTES, arid=0, burst=AxiBurstType.INCR, size=6):
         return await self.wait_resp(self.read_nowait(addr, length, arid, burst, size),
                                     what=f"R for read 0x{addr:x}")
+
+    async def accepted(self, channel, count, limit=200):
+        await self.until(lambda: self.watch.count[channel] >= count, limit,
+                         f"{count} {channel.upper()} handshakes")
 
     def granted(self, line):
         state = self.home.lines.get(line)
@@ -376,10 +384,13 @@ async def registers_access(dut):
     await ctl.expect("TIMEOUT", HDR["TIMEOUT_RESET"])
     await ctl.expect("CTRL", 0)
 
-    # Mapped accesses never error
+    # Mapped accesses never error, and every access takes the same time
     for record in ctl.watch.apb:
         if record["addr"] & ~3 in mapped:
             check(record["slverr"] == 0, f"PSLVERR on mapped offset 0x{record['addr']:03x}")
+        check(record["wait"] == ctl.watch.apb[0]["wait"],
+              f"{record['wait']} wait states at 0x{record['addr']:03x}, "
+              f"{ctl.watch.apb[0]['wait']} on the first access")
 
     # A write and a read still flow
     addr = 0x0000_0004_0000
@@ -522,7 +533,7 @@ async def poison_on_grant_data(dut):
 
     # A partial line asks GRANT_PART and is answered with poisoned GRANT_DATA
     ctl.home.inject(line, "poison")
-    ctl.ref.plan_write(addr, RESP_SLVERR, commit=True)
+    ctl.ref.plan_write(addr + 16, RESP_SLVERR, commit=True)
     check(await ctl.write_line(addr + 16, ctl.data(24), awid=0x12) == RESP_SLVERR,
           "poisoned GRANT_DATA gave no B SLVERR")
     commits = ctl.home.commit_of(line)
@@ -612,17 +623,19 @@ async def timeout_late_responses(dut):
         check(await ctl.status("CONTAIN_OPEN") == 1, "a timed-out write did not open containment")
         await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
 
-        # A same-line write waits for the orphan
-        follow = ctl.write_nowait(addr, awid=0x62)
-        cancels = len(home.cancels)
-
         # New traffic reuses trackers, records and B slots
+        cancels = len(home.cancels)
         events = [ctl.write_nowait(0x0000_0300_0000 + prescale * 0x10000 + index * LINE_BYTES,
                                    awid=index % 4) for index in range(72)]
         events += [ctl.read_nowait(0x0000_0300_0000 + prescale * 0x10000 + index * LINE_BYTES,
                                    arid=8) for index in range(0, 72, 9)]
         for event in events:
             check(await ctl.wait_resp(event) == RESP_OKAY, "new traffic during an orphan")
+
+        # A same-line write waits for the orphan. It heads the ordering engine while it
+        # waits, so it is issued only after the new traffic.
+        follow = ctl.write_nowait(addr, awid=0x62)
+        await ctl.cycles(100)
         check(not follow.is_set(), "a same-line write finished before the late GRANT")
         check(len([request for request in home.requests if request[3] == line]) == 1,
               "a same-line request was sent while the orphan held the line")
@@ -630,9 +643,8 @@ async def timeout_late_responses(dut):
         # Late GRANT is answered with CANCEL, then the follower runs
         home.release()
         await ctl.until(lambda: len(home.cancels) > cancels, 200, "CANCEL of the late GRANT")
-        check(home.cancels[-1]["addr"] == line and home.cancels[-1]["tag"] == home.tag_of(line)
-              or any(msg["addr"] == line for msg in home.cancels[cancels:]),
-              "the CANCEL names another line")
+        check([msg["addr"] for msg in home.cancels[cancels:]] == [line],
+              "the late GRANT was not answered by exactly one CANCEL of its line")
         check(await ctl.wait_resp(follow) == RESP_OKAY, "same-line write after the orphan ended")
 
     # A commit whose COMP comes late counts as committed
@@ -640,17 +652,21 @@ async def timeout_late_responses(dut):
     addr = 0x0000_0400_0000
     line = line_of(addr)
     home.inject(line, "hold_comp")
-    ctl.ref.plan_write(addr, RESP_SLVERR, commit=True)
+    ctl.ref.plan_write(addr, RESP_SLVERR, commit=True, complete=False)
     check(await ctl.write_line(addr, awid=0x63) == RESP_SLVERR, "late COMP gave no SLVERR")
     check(len(home.commit_of(line)) == 1, "the line whose COMP was late was not committed")
     await ctl.cycles(5)
     await ctl.expect_log("TIMEOUT", 0x63, home.commit_of(line)[0]["tag"], addr)
     check(await ctl.status("CONTAIN_OPEN") == 0, "a committed line opened containment")
-    follow = ctl.write_nowait(addr, awid=0x63)
     events = [ctl.write_nowait(0x0000_0500_0000 + index * LINE_BYTES, awid=5) for index in range(72)]
     for event in events:
         check(await ctl.wait_resp(event) == RESP_OKAY, "new traffic while a COMP is late")
+    follow = ctl.write_nowait(addr, awid=0x63)
+    await ctl.cycles(100)
+    check(not follow.is_set(), "a same-line write finished before the late COMP")
     check(len(home.commit_of(line)) == 1, "a same-line commit went out before the late COMP")
+    check(len([request for request in home.requests if request[3] == line]) == 1,
+          "a same-line request was sent before the late COMP")
     home.release()
     check(await ctl.wait_resp(follow) == RESP_OKAY, "same-line write after the late COMP")
 
@@ -722,6 +738,7 @@ async def containment_window_clear(dut):
     ctl.ref.plan_read(lines["C"], RESP_SLVERR, "zero")
     failing = ctl.write_nowait(lines["B"], awid=1)
     younger = ctl.write_nowait(lines["C"], awid=2)
+    await ctl.accepted("aw", ctl.watch.count["aw"] + 2)
     stamped = ctl.read_nowait(lines["C"], arid=3)
     await ctl.until(lambda: ctl.granted(line_of(lines["C"])), 300, "grant of the younger write")
     await ctl.cycles(20)
@@ -746,6 +763,7 @@ async def containment_window_clear(dut):
     ctl.ref.plan_write(lines["D"])
     ctl.ref.plan_read(lines["D"], RESP_SLVERR, "zero")
     waiting = ctl.write_nowait(lines["D"], awid=1)
+    await ctl.accepted("aw", ctl.watch.count["aw"] + 1)
     waiting_read = ctl.read_nowait(lines["D"], arid=4)
     await ctl.until(lambda: home.request_cycle(line_of(lines["D"])) is not None, 200, "request")
     await ctl.cycles(20)
@@ -755,12 +773,16 @@ async def containment_window_clear(dut):
 
     # After the clear: a read with no newer strict write, a strict write, a read behind it
     fresh_read = ctl.read_nowait(lines["F"], arid=5)
+    await ctl.accepted("ar", ctl.watch.count["ar"] + 1)
     after = ctl.write_nowait(lines["E"], awid=6)
+    await ctl.accepted("aw", ctl.watch.count["aw"] + 1)
     behind = ctl.read_nowait(lines["E"], arid=7)
     check(await ctl.write_line(lines["G"], awid=8, relaxed=True) == RESP_OKAY, "relaxed write")
     await ctl.cycles(20)
-    check(not any(event.is_set() for event in (waiting, waiting_read, fresh_read, after, behind)),
-          "a response passed the strict write still waiting for its grant")
+    early = [name for name, event in (("write 4", waiting), ("read after clear", fresh_read),
+                                      ("write 5", after), ("read stamped 5", behind))
+             if event.is_set()]
+    check(not early, f"{early} answered while strict write 4 waits for its grant")
 
     home.release()
     check(await ctl.wait_resp(waiting) == RESP_SLVERR, "strict write numbered up to the clear")
@@ -788,6 +810,7 @@ async def relaxed_fail_then_strict_flag(dut):
     ctl.ref.plan_read(flag_addr, RESP_SLVERR, "zero")
     data = ctl.write_nowait(data_addr, awid=1, relaxed=True)
     flag = ctl.write_nowait(flag_addr, awid=2)
+    await ctl.accepted("aw", ctl.watch.count["aw"] + 2)
     reader = ctl.read_nowait(flag_addr, arid=3)
     await ctl.until(lambda: ctl.granted(line_of(flag_addr)), 300, "grant of the flag")
     await ctl.cycles(20)
@@ -867,7 +890,7 @@ async def failure_then_same_line(dut):
 # Quiesce
 # ============================================================================
 
-async def quiesce_case(dut, by_register):
+async def quiesce_case(dut, by_register, write_count):
     ctl = await open_test(dut, grant_latency=(40, 80), snoop_rate=0.2, enforce_snoop_bound=True)
     home = ctl.home
     env = ctl.env
@@ -875,12 +898,17 @@ async def quiesce_case(dut, by_register):
 
     # Writes whose W beats are held back, and reads behind them
     env.axi_write.w_channel.pause = True
+    env.axi_write.w_channel.queue_occupancy_limit = -1
     writes = [ctl.write_nowait(0x0000_1000_0000 + index * 0x400, ctl.data(4 * LINE_BYTES),
-                               awid=index % 3) for index in range(6)]
+                               awid=index % 3) for index in range(write_count)]
     reads = [ctl.read_nowait(0x0000_1000_0000 + index * 0x400, 2 * LINE_BYTES, arid=4)
              for index in range(3)]
-    await ctl.until(lambda: ctl.watch.count["aw"] == 6 and ctl.watch.count["ar"] == 3, 200,
+    await ctl.until(lambda: ctl.watch.count["aw"] >= 1 and ctl.watch.count["ar"] == 3, 200,
                     "AW and AR acceptance")
+    await ctl.cycles(20)
+    taken = ctl.watch.count["aw"]
+    if write_count <= 2:
+        check(taken == write_count, f"{taken} of {write_count} AWs accepted with W held")
 
     # Request quiesce, then release W
     if by_register:
@@ -898,31 +926,38 @@ async def quiesce_case(dut, by_register):
 
     def ack_only_when_drained(watch):
         if int(dut.quiesce_ack.value) and not state["blocked"]:
-            if not (env.axi_write.idle() and env.axi_read.idle()) or home.busy():
+            if (any(ctl.ref.b_pending.values()) or any(ctl.ref.r_pending.values())
+                    or home.busy()):
                 raise AssertionError(f"cycle {watch.cycle}: quiesce_ack with traffic in flight")
 
-    ctl.watch.checks += [no_acceptance, ack_only_when_drained]
+    def w_after_aw(watch):
+        if watch.count["w"] > 4 * watch.count["aw"]:
+            raise AssertionError(f"cycle {watch.cycle}: W beat {watch.count['w']} taken with "
+                                 f"{watch.count['aw']} AWs of four beats accepted")
+
+    ctl.watch.checks += [no_acceptance, ack_only_when_drained, w_after_aw]
+    check(ctl.watch.count["aw"] == taken, "AW accepted while quiesce was being requested")
     w_before = ctl.watch.count["w"]
     await ctl.cycles(5)
     env.axi_write.w_channel.pause = False
 
-    # New AW and AR are presented but must wait
-    late_write = ctl.write_nowait(0x0000_1100_0000, awid=7)
+    # A new AR is presented and must wait, like any AW not yet taken
     late_read = ctl.read_nowait(0x0000_1100_0040, arid=7)
-    state["late"] = True
     await ctl.until(lambda: int(dut.quiesce_ack.value), 3_000, "quiesce_ack")
-    check(ctl.watch.count["w"] - w_before == 24, "W beats of accepted writes were not all taken")
-    for event in writes + reads:
-        check(event.is_set(), "quiesce_ack before every accepted transfer answered")
+    check(ctl.watch.count["w"] - w_before == 4 * taken,
+          f"{ctl.watch.count['w'] - w_before} W beats taken during quiesce, expected {4 * taken}")
+    for event in writes[:taken] + reads:
+        check(event.is_set(), "quiesce_ack before every accepted transfer was answered")
         check(response(event) == RESP_OKAY, "a transfer failed across quiesce")
     check(home.stats["snoops"] > snoops, "no snoop was answered while quiescing")
-    check(not late_write.is_set() and not late_read.is_set(), "a new transfer ran during quiesce")
+    waiting = writes[taken:] + [late_read]
+    check(not any(event.is_set() for event in waiting), "a new transfer ran during quiesce")
     status = await ctl.read_reg("STATUS")
     for name in ("QUIESCE_ACK", "WR_IDLE", "RD_IDLE"):
         check(field(status, "STATUS", name) == 1, f"STATUS.{name} clear while quiesced")
     await ctl.cycles(30)
     check(int(dut.quiesce_ack.value) == 1, "quiesce_ack dropped while requested")
-    check(not late_write.is_set() and not late_read.is_set(), "a new transfer ran during quiesce")
+    check(not any(event.is_set() for event in waiting), "a new transfer ran during quiesce")
 
     # Release
     state["blocked"] = True
@@ -931,20 +966,25 @@ async def quiesce_case(dut, by_register):
     else:
         dut.quiesce_req.value = 0
     await ctl.until(lambda: not int(dut.quiesce_ack.value), 10, "quiesce_ack drop")
-    check(await ctl.wait_resp(late_write) == RESP_OKAY, "write held by quiesce")
-    check(await ctl.wait_resp(late_read) == RESP_OKAY, "read held by quiesce")
+    for event in waiting:
+        check(await ctl.wait_resp(event) == RESP_OKAY, "transfer held by quiesce")
     check(await ctl.status("QUIESCE_ACK") == 0, "STATUS.QUIESCE_ACK set after release")
     await ctl.finish()
 
 
 @cocotb.test()
 async def quiesce_by_pin(dut):
-    await quiesce_case(dut, by_register=False)
+    await quiesce_case(dut, by_register=False, write_count=2)
 
 
 @cocotb.test()
 async def quiesce_by_register(dut):
-    await quiesce_case(dut, by_register=True)
+    await quiesce_case(dut, by_register=True, write_count=2)
+
+
+@cocotb.test()
+async def quiesce_with_aw_waiting(dut):
+    await quiesce_case(dut, by_register=False, write_count=6)
 
 
 # ============================================================================
@@ -1030,7 +1070,9 @@ async def reset_under_traffic(dut):
               f"{name} was first presented after edge {presented.get(name)}, not after edge 2")
     check(accepted.get("aw", 99) <= 4, f"AW accepted in the cycle after edge {accepted.get('aw')}")
     check(accepted.get("ar", 99) <= 4, f"AR accepted in the cycle after edge {accepted.get('ar')}")
-    check(accepted.get("apb") == 3, f"APB access completed after edge {accepted.get('apb')}")
+    normal = 3 + watch.apb[0]["wait"]
+    check(accepted.get("apb") == normal,
+          f"APB access completed after edge {accepted.get('apb')}, a normal access after {normal}")
     await env.apb.wait()
     check(len(watch.apb) > apb_count and watch.apb[apb_count]["rdata"] == 0
           and watch.apb[apb_count]["slverr"] == 0, "SCRATCH did not read zero after reset")

@@ -58,6 +58,7 @@ SMALL_TESTS = [
     "failure_then_same_line",
     "quiesce_by_pin",
     "quiesce_by_register",
+    "quiesce_with_aw_waiting",
     "reset_under_traffic",
 ]
 
