@@ -30,7 +30,7 @@ module agl_line_cam
     output logic [ ENTRIES-1:0] hit_vec_o,
     output logic [ ENTRIES-1:0] match_vec_o,
 
-    input  logic       [IDX_BITS-1:0] read_a_idx_i,
+    input  logic       [ ENTRIES-1:0] read_a_onehot_i,
     output line_addr_t                read_a_addr_o,
     input  logic       [IDX_BITS-1:0] read_b_idx_i,
     output line_addr_t                read_b_addr_o
@@ -48,7 +48,19 @@ module agl_line_cam
     end
   end
 
-  assign read_a_addr_o = addr_q[read_a_idx_i];
+  // Port A is read by a one-hot select straight from a round-robin pick, as
+  // one OR reduction per address bit.
+  for (genvar b = 0; b < LINE_ADDR_WIDTH; b++) begin : g_read_a
+    logic [ENTRIES-1:0] column;
+
+    always_comb begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        column[e] = addr_q[e][b];
+      end
+    end
+
+    assign read_a_addr_o[b] = |(column & read_a_onehot_i);
+  end
   assign read_b_addr_o = addr_q[read_b_idx_i];
 
   // ==========================================================================
@@ -80,6 +92,22 @@ module agl_line_cam
   // Cycle 2: qualify and encode
   // ==========================================================================
 
+  function automatic logic [BANK_ENTRIES-1:0] entry_mask(int unsigned position);
+    logic [BANK_ENTRIES-1:0] mask;
+    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+      mask[e] = ((e >> position) & 1) == 1;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [BANKS-1:0] bank_mask(int unsigned position);
+    logic [BANKS-1:0] mask;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      mask[b] = ((b >> position) & 1) == 1;
+    end
+    return mask;
+  endfunction
+
   logic [   BANKS-1:0] bank_hit;
   logic [ENTRY_BITS-1:0] bank_idx[BANKS];
   logic [BANK_BITS-1:0] hit_bank;
@@ -94,25 +122,23 @@ module agl_line_cam
     assign match_vec_o[b*BANK_ENTRIES+:BANK_ENTRIES] = match_q[b];
 
     // OR encoder, exact while at most one entry qualifies
-    always_comb begin
-      bank_idx[b] = '0;
-      for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
-        if (qualified[e]) begin
-          bank_idx[b] = bank_idx[b] | ENTRY_BITS'(e);
-        end
-      end
+    for (genvar position = 0; position < ENTRY_BITS; position++) begin : g_bit
+      localparam logic [BANK_ENTRIES-1:0] MASK = entry_mask(position);
+      assign bank_idx[b][position] = |(qualified & MASK);
     end
   end
 
+  // An empty bank encodes to zero, so the banks are merged by OR as well
   always_comb begin
-    hit_bank  = '0;
     hit_entry = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      if (bank_hit[b]) begin
-        hit_bank  = hit_bank | BANK_BITS'(b);
-        hit_entry = hit_entry | bank_idx[b];
-      end
+      hit_entry = hit_entry | bank_idx[b];
     end
+  end
+
+  for (genvar position = 0; position < BANK_BITS; position++) begin : g_bank_bit
+    localparam logic [BANKS-1:0] MASK = bank_mask(position);
+    assign hit_bank[position] = |(bank_hit & MASK);
   end
 
   assign hit_o = |bank_hit;

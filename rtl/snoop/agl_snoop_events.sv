@@ -27,12 +27,11 @@ module agl_snoop_events
     input logic       [ WR_TRACKERS-1:0] fail_pend_i,
 
     // Tracker failures
-    input  logic                   retire_valid_i,
-    input  wr_trk_t                retire_trk_i,
-    output logic                   fail_pick_o,
-    output logic    [TRK_BITS-1:0] fail_trk_o,
-    output logic                   fail_valid_o,
-    output wr_trk_t                fail_o,
+    input  logic                      retire_valid_i,
+    input  wr_trk_t                   retire_trk_i,
+    output logic    [WR_TRACKERS-1:0] fail_clear_o,
+    output logic                      fail_valid_o,
+    output wr_trk_t                   fail_o,
 
     // B completions
     input  logic                  comp_i,
@@ -63,6 +62,13 @@ module agl_snoop_events
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic [LINE_RECORDS-1:0] err_in_flight(logic valid, logic [REC_BITS-1:0] idx);
+    logic [LINE_RECORDS-1:0] vec;
+    vec      = '0;
+    vec[idx] = valid;
+    return vec;
+  endfunction
+
   function automatic trk_vec_t trk_onehot(logic valid, trk_sel_t idx);
     trk_vec_t vec;
     vec      = '0;
@@ -72,6 +78,14 @@ module agl_snoop_events
 
   trk_vec_t                      fail_req;
   trk_vec_t                      fail_gnt;
+  trk_sel_t                      fail_idx;
+  logic                          fail_pick;
+  logic                          fail_valid_q;
+  trk_sel_t                      fail_trk_q;
+  logic       [LINE_RECORDS-1:0] err_req;
+  logic                          err_pick;
+  logic                          err_cand_q;
+  logic       [    REC_BITS-1:0] err_rec_q;
   logic                          bdone_valid_q;
   bdone_t                        bdone_q;
   logic       [LINE_RECORDS-1:0] err_gnt;
@@ -95,12 +109,27 @@ module agl_snoop_events
       .req_i      (fail_req),
       .advance_i  (1'b1),
       .gnt_o      (fail_gnt),
-      .gnt_idx_o  (fail_trk_o),
-      .gnt_valid_o(fail_pick_o)
+      .gnt_idx_o  (fail_idx),
+      .gnt_valid_o(fail_pick)
   );
 
-  assign fail_valid_o = fail_pick_o;
-  assign fail_o       = wr_trk_t'(fail_trk_o);
+  // The fail leaves from a register. A tracker that retires meanwhile may be
+  // reused at once, so its fail is dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_valid_q <= 1'b0;
+    end else begin
+      fail_valid_q <= fail_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fail_trk_q <= fail_idx;
+  end
+
+  assign fail_clear_o = fail_gnt;
+  assign fail_valid_o = fail_valid_q && !(retire_valid_i && (trk_sel(retire_trk_i) == fail_trk_q));
+  assign fail_o       = wr_trk_t'(fail_trk_q);
 
   // ==========================================================================
   // B completions
@@ -132,24 +161,43 @@ module agl_snoop_events
   // ==========================================================================
   // Error events
   // ==========================================================================
+  // The pick is registered, and its kinds are read and cleared one cycle
+  // later. Only an error event clears its record's pending kinds, so the
+  // registered pick stays valid, and it is masked while in flight.
+
+  assign err_req       = err_any_i & ~err_in_flight(err_cand_q, err_rec_q);
 
   agl_rr_arb #(
       .N(LINE_RECORDS)
   ) u_err_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (err_any_i),
+      .req_i      (err_req),
       .advance_i  (1'b1),
       .gnt_o      (err_gnt),
       .gnt_idx_o  (err_idx),
-      .gnt_valid_o(err_pick_o)
+      .gnt_valid_o(err_pick)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_cand_q <= 1'b0;
+    end else begin
+      err_cand_q <= err_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    err_rec_q <= err_idx;
+  end
+
+  assign err_pick_o = err_cand_q;
 
   always_comb begin
     err_kinds = '0;
     err_kind  = ERR_TYPE_FABRIC;
     for (int k = ERR_KINDS - 1; k >= 0; k--) begin
-      if (err_pend_i[err_idx][k]) begin
+      if (err_pend_i[err_rec_q][k]) begin
         err_kinds = err_kinds_t'(1) << k;
         err_kind  = err_type_e'(k);
       end
@@ -160,25 +208,31 @@ module agl_snoop_events
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= err_pick_o;
+      err_valid_q <= err_cand_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (err_pick_o) begin
+    if (err_cand_q) begin
       err_q.kind <= err_kind;
-      err_q.id   <= id_i[err_idx];
-      err_q.tag  <= tag_of_rec(rec_idx_t'(err_idx));
+      err_q.id   <= id_i[err_rec_q];
+      err_q.tag  <= tag_of_rec(rec_idx_t'(err_rec_q));
       err_q.addr <= err_addr_i;
     end
   end
 
-  assign err_rec_o   = err_idx;
+  assign err_rec_o   = err_rec_q;
   assign err_kinds_o = err_kinds;
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
 
   logic unused_signals;
-  assign unused_signals = ^{fail_gnt, err_gnt};
+  assign unused_signals = ^{err_gnt};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `AGL_ASSERT(a_err_pending, err_cand_q |-> (err_pend_i[err_rec_q] != '0))
 
 endmodule

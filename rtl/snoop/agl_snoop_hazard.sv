@@ -190,6 +190,7 @@ module agl_snoop_hazard
   logic                            comp_linked;
   rec_sel_t                        limit_rec;
   logic                            limit_event;
+  logic                            limit_linked;
   rec_sel_t                        reissue_rec;
   logic                            reissue_event;
   rec_sel_t                        retire_rec;
@@ -200,13 +201,14 @@ module agl_snoop_hazard
 
   // Request queue and grant delivery
   rec_vec_t                        hold_vec;
-  rec_sel_t                        wreq_idx;
-  logic                            wreq_pick;
-  logic                            wreq_load;
+  rec_vec_t                        request_sent;
+  rec_vec_t                        request_pick;
   logic                            cancel_sent;
   line_addr_t                      wreq_addr;
-  rec_sel_t                        grant_idx;
-  logic                            grant_pick;
+  rec_vec_t                        grant_sent;
+  rec_sel_t                        grant_rec;
+  logic                            snoop_grant;
+  logic                            grant_now;
 
   // Timeouts
   rec_sel_t                        tout_idx;
@@ -221,8 +223,7 @@ module agl_snoop_hazard
   rec_vec_t                        end_vec;
 
   // Output pickers
-  trk_sel_t                        fail_idx;
-  logic                            fail_pick;
+  logic       [   WR_TRACKERS-1:0] fail_clear;
   rec_sel_t                        err_idx;
   logic                            err_pick;
   err_kinds_t                      err_kinds;
@@ -307,33 +308,31 @@ module agl_snoop_hazard
     end
   end
 
-  // Line lookups see the chain tail. A record that ends in this cycle is
-  // masked out, so the new record never waits behind a finished one, and the
-  // record under lookup never matches itself.
-  assign cam_qualify = lk_snoop_q ? owner_vec : (tail_q & live_vec & ~end_vec & ~rec_onehot(
-      1'b1, lk_rec_q
-  ));
+  // Line lookups see the chain tail, and the record under lookup never
+  // matches itself. A tail that ends in this cycle still hits, and the record
+  // table wakes the new record one cycle later.
+  assign cam_qualify = lk_snoop_q ? owner_vec : (tail_q & live_vec & ~rec_onehot(1'b1, lk_rec_q));
 
   agl_line_cam #(
       .ENTRIES(LINE_RECORDS),
       .BANKS  (CAM_BANKS)
   ) u_cam (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .write_i      (line_fire),
-      .write_idx_i  (line_rec),
-      .write_addr_i (line_i.addr),
-      .lookup_i     (lookup_fire),
-      .lookup_addr_i(lookup_addr),
-      .qualify_i    (cam_qualify),
-      .hit_o        (cam_hit),
-      .hit_idx_o    (cam_idx),
-      .hit_vec_o    (cam_hit_vec),
-      .match_vec_o  (cam_match_vec),
-      .read_a_idx_i (wreq_idx),
-      .read_a_addr_o(wreq_addr),
-      .read_b_idx_i (err_idx),
-      .read_b_addr_o(err_addr)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (line_fire),
+      .write_idx_i    (line_rec),
+      .write_addr_i   (line_i.addr),
+      .lookup_i       (lookup_fire),
+      .lookup_addr_i  (lookup_addr),
+      .qualify_i      (cam_qualify),
+      .hit_o          (cam_hit),
+      .hit_idx_o      (cam_idx),
+      .hit_vec_o      (cam_hit_vec),
+      .match_vec_o    (cam_match_vec),
+      .read_a_onehot_i(request_pick),
+      .read_a_addr_o  (wreq_addr),
+      .read_b_idx_i   (err_idx),
+      .read_b_addr_o  (err_addr)
   );
 
   assign line_decide  = lk_valid_q && !lk_snoop_q;
@@ -370,13 +369,23 @@ module agl_snoop_hazard
     end
   end
 
-  assign snp_query_valid_o   = query_valid_q;
-  assign snp_query_trk_o     = query_trk_q;
+  assign snp_query_valid_o = query_valid_q;
+  assign snp_query_trk_o = query_trk_q;
 
-  assign s2_state            = state_q[s2_rec_q];
-  assign s2_owner            = s2_valid_q && s2_hit_q;
-  assign owner_granted       = s2_owner && (s2_state == REC_GRANTED) && !gpend_q[s2_rec_q];
-  assign owner_grant_pending = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q];
+  assign s2_state = state_q[s2_rec_q];
+  assign s2_owner = s2_valid_q && s2_hit_q;
+  // A grant not yet delivered goes to the ordering engine in the decision
+  // cycle, so the engine judges the query with the grant in hand and a drop
+  // cancels it there. Only when a GRANT_DATA takes the port is the grant
+  // cancelled here alone, which is safe because such a grant never carries
+  // a merge.
+  assign snoop_grant = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] &&
+      !retire_mask[s2_rec_q];
+  assign grant_now = grant_valid_o && (grant_rec == s2_rec_q);
+  assign owner_granted = s2_owner && (s2_state == REC_GRANTED) &&
+      (!gpend_q[s2_rec_q] || grant_now || retire_mask[s2_rec_q]);
+  assign owner_grant_pending = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] &&
+      !grant_now && !retire_mask[s2_rec_q];
   assign owner_cancel_queued = s2_owner && (s2_state == REC_CANCEL_QUEUED);
 
   agl_snoop_decide #(
@@ -450,6 +459,7 @@ module agl_snoop_hazard
       .comp_linked_o  (comp_linked),
       .limit_rec_o    (limit_rec),
       .limit_o        (limit_event),
+      .limit_linked_o (limit_linked),
       .reissue_rec_o  (reissue_rec),
       .reissue_o      (reissue_event),
       .retire_rec_o   (retire_rec),
@@ -482,10 +492,8 @@ module agl_snoop_hazard
       .decide_rec_i     (lk_rec_q),
       .chain_hit_i      (cam_hit),
       .chain_pred_i     (cam_idx),
-      .request_sent_i   (wreq_load && wreq_pick),
-      .request_rec_i    (wreq_idx),
-      .grant_sent_i     (grant_pick),
-      .grant_rec_i      (grant_idx),
+      .request_sent_i   (request_sent),
+      .grant_sent_i     (grant_sent),
       .rspa_grant_i     (grant_event),
       .rspa_late_grant_i(late_grant),
       .rspa_retry_i     (retry_event),
@@ -495,7 +503,7 @@ module agl_snoop_hazard
       .gdata_late_i     (late_gdata),
       .gdata_poison_i   (dati_poison_i),
       .gdata_rec_i      (dati_rec),
-      .limit_i          (limit_event),
+      .limit_i          (limit_linked),
       .limit_rec_i      (limit_rec),
       .reissue_i        (reissue_event),
       .reissue_rec_i    (reissue_rec),
@@ -513,10 +521,8 @@ module agl_snoop_hazard
       .timeout_rec_i    (tout_idx),
       .end_valid_i      (end_valid),
       .end_rec_i        (end_rec),
-      .release_pick_i   (release_valid),
-      .release_rec_i    (release_idx),
-      .fail_pick_i      (fail_pick),
-      .fail_trk_i       (fail_idx),
+      .release_clear_i  (release_gnt),
+      .fail_clear_i     (fail_clear),
       .err_pick_i       (err_pick),
       .err_rec_i        (err_idx),
       .err_kinds_i      (err_kinds),
@@ -564,17 +570,23 @@ module agl_snoop_hazard
       .merging_i     (merging_q),
       .pend_i        (pend_q),
       .gpend_i       (gpend_q),
-      .hold_i        (hold_vec),
-      .request_load_o(wreq_load),
-      .request_pick_o(wreq_pick),
-      .request_rec_o (wreq_idx),
+      .request_hold_i(hold_vec),
+      .grant_hold_i  (retire_mask),
+      .request_sent_o(request_sent),
+      .request_pick_o(request_pick),
       .cancel_sent_o (cancel_sent),
       .request_addr_i(wreq_addr),
       .wreq_valid_o  (wreq_valid_o),
       .wreq_ready_i  (wreq_ready_i),
       .wreq_o        (wreq_o),
-      .grant_pick_o  (grant_pick),
-      .grant_rec_o   (grant_idx),
+      .rspa_grant_i  (grant_event),
+      .rspa_rec_i    (rspa_rec),
+      .gdata_grant_i (gdata_event),
+      .gdata_rec_i   (dati_rec),
+      .snoop_grant_i (snoop_grant),
+      .snoop_rec_i   (s2_rec_q),
+      .grant_sent_o  (grant_sent),
+      .grant_rec_o   (grant_rec),
       .grant_valid_o (grant_valid_o),
       .grant_o       (grant_o)
   );
@@ -584,25 +596,25 @@ module agl_snoop_hazard
   // ==========================================================================
 
   always_comb begin
-    end_valid              = '0;
-    end_valid[END_COMP]    = comp_event;
-    end_valid[END_RSPA]    = error_event || late_close;
-    end_valid[END_LIMIT]   = limit_event;
-    end_valid[END_CANCEL]  = cancel_sent;
-    end_valid[END_RETIRE]  = retire_end;
-    end_valid[END_SNOOP]   = snp_replace;
-    end_valid[END_CHAIN]   = chain_pick;
-    end_valid[END_TIMEOUT] = tout_fire && (tout_state == REC_RETRIED);
+    end_valid             = '0;
+    end_valid[END_COMP]   = comp_event;
+    end_valid[END_RSPA]   = error_event || late_close;
+    end_valid[END_LIMIT]  = limit_event;
+    end_valid[END_CANCEL] = cancel_sent;
+    end_valid[END_RETIRE] = retire_end;
+    end_valid[END_SNOOP]  = snp_replace;
+    end_valid[END_CHAIN]  = chain_pick;
 
-    end_rec                = '{default: '0};
-    end_rec[END_COMP]      = rspc_rec;
-    end_rec[END_RSPA]      = rspa_rec;
-    end_rec[END_LIMIT]     = limit_rec;
-    end_rec[END_CANCEL]    = rec_sel(wreq_o.rec);
-    end_rec[END_RETIRE]    = retire_rec;
-    end_rec[END_SNOOP]     = s2_rec_q;
-    end_rec[END_CHAIN]     = chain_idx;
-    end_rec[END_TIMEOUT]   = tout_idx;
+
+    end_rec               = '{default: '0};
+    end_rec[END_COMP]     = rspc_rec;
+    end_rec[END_RSPA]     = rspa_rec;
+    end_rec[END_LIMIT]    = limit_rec;
+    end_rec[END_CANCEL]   = rec_sel(wreq_o.rec);
+    end_rec[END_RETIRE]   = retire_rec;
+    end_rec[END_SNOOP]    = s2_rec_q;
+    end_rec[END_CHAIN]    = chain_idx;
+
   end
 
   // ==========================================================================
@@ -623,8 +635,7 @@ module agl_snoop_hazard
       .fail_pend_i     (fail_pend_q),
       .retire_valid_i  (retire_valid_i),
       .retire_trk_i    (retire_i.trk),
-      .fail_pick_o     (fail_pick),
-      .fail_trk_o      (fail_idx),
+      .fail_clear_o    (fail_clear),
       .fail_valid_o    (fail_valid_o),
       .fail_o          (fail_trk_o),
       .comp_i          (comp_linked),
@@ -672,6 +683,7 @@ module agl_snoop_hazard
   `AGL_ASSERT(a_one_tail, line_decide |-> $onehot0(cam_hit_vec))
 
   `AGL_ASSERT(a_query_for_grant, owner_granted |-> query_valid_q)
+  `AGL_ASSERT(a_cancel_without_merge, owner_grant_pending |-> !merging_q[s2_rec_q])
   `AGL_ASSERT(a_snp_count, snp_count_q <= SNP_COUNT_BITS'(SNP_SLOTS))
 
   `AGL_COVER(c_chain_wait, line_decide && cam_hit)

@@ -62,6 +62,7 @@ module agl_snoop_inbound
     output logic                comp_linked_o,
     output logic [REC_BITS-1:0] limit_rec_o,
     output logic                limit_o,
+    output logic                limit_linked_o,
     output logic [REC_BITS-1:0] reissue_rec_o,
     output logic                reissue_o,
 
@@ -124,21 +125,27 @@ module agl_snoop_inbound
   logic     tout_pick;
   logic     tout_conflict;
   logic     tout_fire;
+  logic     tout_cand_q;
+  rec_sel_t tout_rec_q;
+  logic     limit_linked;
 
   // ==========================================================================
   // Inbound events
   // ==========================================================================
-  // A record without links is an orphan. Its late response only closes it.
+  // A record without links is an orphan. Its late response only closes it,
+  // except a RETRY. The fabric engine then holds the tag as retried, so the
+  // orphan waits for its reissue (or the retry limit) and spends the credit
+  // on a request whose GRANT it cancels. Freeing it earlier would let the
+  // reissue reach a reused record.
 
   assign rspa_rec = rec_sel(rspa_i.tag[REC_WIDTH-1:0]);
   assign rspa_write = rspa_valid_i && !tag_is_rd(rspa_i.tag);
   assign rspa_expected = rspa_write && (state_i[rspa_rec] == REC_REQUEST);
   assign grant_event = rspa_expected && (rspa_i.op == RSPA_GRANT) && linked_i[rspa_rec];
   assign late_grant = rspa_expected && (rspa_i.op == RSPA_GRANT) && !linked_i[rspa_rec];
-  assign retry_event = rspa_expected && (rspa_i.op == RSPA_RETRY) && linked_i[rspa_rec];
+  assign retry_event = rspa_expected && (rspa_i.op == RSPA_RETRY);
   assign error_event = rspa_expected && (rspa_i.op == RSPA_ERROR) && linked_i[rspa_rec];
-  assign late_close    = rspa_expected && !linked_i[rspa_rec] &&
-      ((rspa_i.op == RSPA_RETRY) || (rspa_i.op == RSPA_ERROR));
+  assign late_close = rspa_expected && !linked_i[rspa_rec] && (rspa_i.op == RSPA_ERROR);
 
   assign dati_rec = rec_sel(dati_tag_i[REC_WIDTH-1:0]);
   assign gdata_write = MERGE_EN && dati_valid_i && (dati_op_i == DATI_GRANT_DATA) && !tag_is_rd(
@@ -158,13 +165,13 @@ module agl_snoop_inbound
   assign limit_rec = rec_sel(limit_tag_i[REC_WIDTH-1:0]);
   assign limit_event = limit_valid_i && !tag_is_rd(
       limit_tag_i
-  ) && linked_i[limit_rec] &&
-      ((state_i[limit_rec] == REC_RETRIED) || (state_i[limit_rec] == REC_REQUEST));
+  ) && ((state_i[limit_rec] == REC_RETRIED) || (state_i[limit_rec] == REC_REQUEST));
+  assign limit_linked = limit_event && linked_i[limit_rec];
 
   assign reissue_rec = rec_sel(reissue_tag_i[REC_WIDTH-1:0]);
   assign reissue_event = reissue_valid_i && !tag_is_rd(
       reissue_tag_i
-  ) && linked_i[reissue_rec] && !(limit_event && (limit_rec == reissue_rec)) &&
+  ) && !(limit_event && (limit_rec == reissue_rec)) &&
       ((state_i[reissue_rec] == REC_RETRIED) || (retry_event && (rspa_rec == reissue_rec)));
 
   // A retirement counts only for the record that still links its tracker,
@@ -179,9 +186,9 @@ module agl_snoop_inbound
     retire_end = 1'b0;
     if (retire_match && !retire_commit) begin
       case (state_i[retire_rec])
-        REC_IDLE, REC_QUEUED, REC_RETRIED: retire_end = 1'b1;
-        REC_GRANTED:                       retire_end = retire_absorb_i;
-        default:                           retire_end = 1'b0;
+        REC_IDLE, REC_QUEUED: retire_end = 1'b1;
+        REC_GRANTED:          retire_end = retire_absorb_i;
+        default:              retire_end = 1'b0;
       endcase
     end
     if ((error_event && (rspa_rec == retire_rec)) || (limit_event && (limit_rec == retire_rec))) begin
@@ -194,9 +201,10 @@ module agl_snoop_inbound
   // Timeouts
   // ==========================================================================
   // One expired record is handled per cycle, and only when no other event
-  // touches it in that cycle.
+  // touches it in that cycle. The pick is registered and checked again when
+  // it is used.
 
-  assign tout_req = late_i & linked_i;
+  assign tout_req = late_i & linked_i & ~rec_onehot(tout_cand_q, tout_rec_q);
 
   agl_rr_arb #(
       .N(LINE_RECORDS)
@@ -204,20 +212,32 @@ module agl_snoop_inbound
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (tout_req),
-      .advance_i  (tout_fire),
+      .advance_i  (1'b1),
       .gnt_o      (tout_gnt),
       .gnt_idx_o  (tout_idx),
       .gnt_valid_o(tout_pick)
   );
 
-  assign tout_conflict = (rspa_write && (rspa_rec == tout_idx)) ||
-      (dati_valid_i && (dati_rec == tout_idx)) ||
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tout_cand_q <= 1'b0;
+    end else begin
+      tout_cand_q <= tout_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tout_rec_q <= tout_idx;
+  end
+
+  assign tout_conflict = (rspa_write && (rspa_rec == tout_rec_q)) ||
+      (dati_valid_i && (dati_rec == tout_rec_q)) ||
       rspc_valid_i ||
-      (limit_valid_i && (limit_rec == tout_idx)) ||
-      (reissue_valid_i && (reissue_rec == tout_idx)) ||
-      (retire_valid_i && (retire_rec == tout_idx)) ||
-      (snoop_valid_i && (snoop_rec_i == tout_idx));
-  assign tout_fire = tout_pick && !tout_conflict;
+      (limit_valid_i && (limit_rec == tout_rec_q)) ||
+      (reissue_valid_i && (reissue_rec == tout_rec_q)) ||
+      (retire_valid_i && (retire_rec == tout_rec_q)) ||
+      (snoop_valid_i && (snoop_rec_i == tout_rec_q));
+  assign tout_fire = tout_cand_q && late_i[tout_rec_q] && linked_i[tout_rec_q] && !tout_conflict;
 
   // ==========================================================================
   // Outputs
@@ -237,6 +257,7 @@ module agl_snoop_inbound
   assign comp_linked_o = comp_linked;
   assign limit_rec_o = limit_rec;
   assign limit_o = limit_event;
+  assign limit_linked_o = limit_linked;
   assign reissue_rec_o = reissue_rec;
   assign reissue_o = reissue_event;
   assign retire_rec_o = retire_rec;
@@ -244,8 +265,8 @@ module agl_snoop_inbound
   assign retire_commit_o = retire_commit;
   assign retire_end_o = retire_end;
   assign timeout_fire_o = tout_fire;
-  assign timeout_rec_o = tout_idx;
-  assign timeout_state_o = state_i[tout_idx];
+  assign timeout_rec_o = tout_rec_q;
+  assign timeout_state_o = state_i[tout_rec_q];
 
   logic unused_signals;
   assign unused_signals = ^{tout_gnt, rspc_i.status, retire_i.forced};
@@ -254,6 +275,10 @@ module agl_snoop_inbound
   // Assertions
   // ==========================================================================
 
+  // A reissue finds its record still waiting, orphans included
+  `AGL_ASSERT(a_reissue_waiting,
+              (reissue_valid_i && !tag_is_rd(reissue_tag_i
+              )) |-> (reissue_event || (limit_event && (limit_rec == reissue_rec))))
   `AGL_ASSERT(a_retire_after_lookup, retire_match |-> (state_i[retire_rec] != REC_LOOKUP))
   `AGL_ASSERT(a_commit_granted,
               (retire_match && retire_commit) |-> (state_i[retire_rec] == REC_GRANTED))

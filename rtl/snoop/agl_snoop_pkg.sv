@@ -42,7 +42,6 @@ package agl_snoop_pkg;
   localparam int unsigned END_RETIRE = 4;
   localparam int unsigned END_SNOOP = 5;
   localparam int unsigned END_CHAIN = 6;
-  localparam int unsigned END_TIMEOUT = 7;
-  localparam int unsigned END_PORTS = 8;
+  localparam int unsigned END_PORTS = 7;
 
 endpackage

@@ -25,49 +25,83 @@ module agl_snoop_request
     input logic       [LINE_RECORDS-1:0] gpend_i,
 
     // Records held back this cycle
-    input logic [LINE_RECORDS-1:0] hold_i,
+    input logic [LINE_RECORDS-1:0] request_hold_i,
+    input logic [LINE_RECORDS-1:0] grant_hold_i,
 
     // Request queue
-    output logic                      request_load_o,
-    output logic                      request_pick_o,
-    output logic       [REC_BITS-1:0] request_rec_o,
-    output logic                      cancel_sent_o,
-    input  line_addr_t                request_addr_i,
+    output logic       [LINE_RECORDS-1:0] request_sent_o,
+    output logic       [LINE_RECORDS-1:0] request_pick_o,
+    output logic                          cancel_sent_o,
+    input  line_addr_t                    request_addr_i,
 
     output logic  wreq_valid_o,
     input  logic  wreq_ready_i,
     output wreq_t wreq_o,
 
+    // Grant arrivals and the snoop decision
+    input logic                rspa_grant_i,
+    input logic [REC_BITS-1:0] rspa_rec_i,
+    input logic                gdata_grant_i,
+    input logic [REC_BITS-1:0] gdata_rec_i,
+    input logic                snoop_grant_i,
+    input logic [REC_BITS-1:0] snoop_rec_i,
+
     // Grant delivery
-    output logic                      grant_pick_o,
-    output logic       [REC_BITS-1:0] grant_rec_o,
-    output logic                      grant_valid_o,
-    output trk_grant_t                grant_o
+    output logic       [LINE_RECORDS-1:0] grant_sent_o,
+    output logic       [    REC_BITS-1:0] grant_rec_o,
+    output logic                          grant_valid_o,
+    output trk_grant_t                    grant_o
 );
 
+  typedef logic [REC_BITS-1:0] rec_sel_t;
   typedef logic [LINE_RECORDS-1:0] rec_vec_t;
 
-  rec_vec_t                wreq_req;
-  rec_vec_t                wreq_gnt;
-  logic     [REC_BITS-1:0] wreq_idx;
-  logic                    wreq_pick;
-  logic                    wreq_load;
-  logic                    wreq_fire;
-  logic                    wreq_valid_q;
-  wreq_t                   wreq_q;
+  function automatic rec_vec_t rec_onehot(logic valid, rec_sel_t idx);
+    rec_vec_t vec;
+    vec      = '0;
+    vec[idx] = valid;
+    return vec;
+  endfunction
 
-  rec_vec_t                grant_req;
-  rec_vec_t                grant_gnt;
-  logic     [REC_BITS-1:0] grant_idx;
-  logic                    grant_pick;
+  rec_vec_t                   wreq_req;
+  rec_vec_t                   wreq_gnt;
+  rec_sel_t                   wreq_idx;
+  logic                       wreq_pick;
+  logic                       wreq_load;
+  logic                       wreq_fire;
+  logic                       wreq_valid_q;
+  wreq_t                      wreq_q;
+  rec_vec_t                   cancel_vec;
+  logic       [AGE_WIDTH-1:0] pick_age;
+  logic                       pick_cancel;
+  logic                       pick_full;
+  logic                       pick_credited;
+
+  logic                       gdata_valid_q;
+  rec_sel_t                   gdata_rec_q;
+  logic                       rspa_valid_q;
+  rec_sel_t                   rspa_rec_q;
+  logic                       backlog_valid_q;
+  rec_sel_t                   backlog_rec_q;
+  rec_vec_t                   backlog_req;
+  rec_vec_t                   backlog_gnt;
+  rec_sel_t                   backlog_idx;
+  logic                       backlog_pick;
+  logic                       gdata_ready;
+  logic                       rspa_ready;
+  logic                       backlog_ready;
+  logic                       send_valid;
+  rec_sel_t                   send_rec;
+  trk_grant_t                 send_grant;
 
   // ==========================================================================
   // Request queue
   // ==========================================================================
   // Pending requests are picked round robin into one output register. A
   // record that retires or meets a snoop decision this cycle is held back.
+  // The pick is used as a one-hot select, so no index decode follows it.
 
-  assign wreq_req  = pend_i & ~hold_i;
+  assign wreq_req  = pend_i & ~request_hold_i;
   assign wreq_load = !wreq_valid_q || wreq_ready_i;
   assign wreq_fire = wreq_valid_q && wreq_ready_i;
 
@@ -83,6 +117,28 @@ module agl_snoop_request
       .gnt_valid_o(wreq_pick)
   );
 
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      cancel_vec[r] = (state_i[r] == REC_CANCEL_QUEUED);
+    end
+  end
+
+  for (genvar b = 0; b < AGE_WIDTH; b++) begin : g_pick_age
+    rec_vec_t column;
+
+    always_comb begin
+      for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+        column[r] = age_i[r][b];
+      end
+    end
+
+    assign pick_age[b] = |(column & wreq_gnt);
+  end
+
+  assign pick_cancel   = |(cancel_vec & wreq_gnt);
+  assign pick_full     = |(full_i & wreq_gnt);
+  assign pick_credited = |(credited_i & wreq_gnt);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wreq_valid_q <= 1'b0;
@@ -93,23 +149,22 @@ module agl_snoop_request
 
   always_ff @(posedge clk_i) begin
     if (wreq_load && wreq_pick) begin
-      if (state_i[wreq_idx] == REC_CANCEL_QUEUED) begin
+      if (pick_cancel) begin
         wreq_q.kind <= WREQ_CANCEL;
-      end else if (full_i[wreq_idx]) begin
+      end else if (pick_full) begin
         wreq_q.kind <= WREQ_GRANT_FULL;
       end else begin
         wreq_q.kind <= WREQ_GRANT_PART;
       end
       wreq_q.rec      <= rec_idx_t'(wreq_idx);
       wreq_q.addr     <= request_addr_i;
-      wreq_q.age      <= age_i[wreq_idx];
-      wreq_q.credited <= credited_i[wreq_idx];
+      wreq_q.age      <= pick_age;
+      wreq_q.credited <= pick_credited;
     end
   end
 
-  assign request_load_o = wreq_load;
-  assign request_pick_o = wreq_pick;
-  assign request_rec_o  = wreq_idx;
+  assign request_pick_o = wreq_gnt;
+  assign request_sent_o = wreq_gnt & {LINE_RECORDS{wreq_load}};
   assign cancel_sent_o  = wreq_fire && (wreq_q.kind == WREQ_CANCEL);
   assign wreq_valid_o   = wreq_valid_q;
   assign wreq_o         = wreq_q;
@@ -117,37 +172,102 @@ module agl_snoop_request
   // ==========================================================================
   // Grant delivery
   // ==========================================================================
-  // GRANT and GRANT_DATA can land in one cycle, so grants reach the ordering
-  // engine one per cycle through this pick. A grant still waiting here is
-  // cancelled by a snoop without involving the ordering engine.
+  // One grant reaches the ordering engine per cycle, always from a register.
+  // GRANT_DATA goes first, in the cycle after it arrived, because its merge
+  // done follows one cycle later and must never reach the ordering engine
+  // ahead of the grant. A grant that a snoop decision meets this cycle goes
+  // next, so the ordering engine judges it with the grant in hand. A GRANT
+  // that lost the port joins the backlog, which is picked round robin one
+  // cycle ahead.
 
-  assign grant_req      = gpend_i & ~hold_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gdata_valid_q   <= 1'b0;
+      rspa_valid_q    <= 1'b0;
+      backlog_valid_q <= 1'b0;
+    end else begin
+      gdata_valid_q <= gdata_grant_i;
+      rspa_valid_q  <= rspa_grant_i;
+      if (!backlog_ready || (send_rec == backlog_rec_q)) begin
+        backlog_valid_q <= backlog_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gdata_rec_q <= gdata_rec_i;
+    rspa_rec_q  <= rspa_rec_i;
+    if (!backlog_ready || (send_rec == backlog_rec_q)) begin
+      backlog_rec_q <= backlog_idx;
+    end
+  end
+
+  // A grant is sent only while it is still waiting and its record is not
+  // retiring in this cycle
+  assign gdata_ready   = gdata_valid_q && gpend_i[gdata_rec_q] && !grant_hold_i[gdata_rec_q];
+  assign rspa_ready    = rspa_valid_q && gpend_i[rspa_rec_q] && !grant_hold_i[rspa_rec_q];
+  assign backlog_ready = backlog_valid_q && gpend_i[backlog_rec_q] &&
+      !grant_hold_i[backlog_rec_q];
+
+  // Each source reads its own tracker, and the priority select comes last
+  always_comb begin
+    send_valid = 1'b1;
+    if (gdata_ready) begin
+      send_rec   = gdata_rec_q;
+      send_grant = '{trk: trk_i[gdata_rec_q], merging: merging_i[gdata_rec_q]};
+    end else if (snoop_grant_i) begin
+      send_rec   = snoop_rec_i;
+      send_grant = '{trk: trk_i[snoop_rec_i], merging: merging_i[snoop_rec_i]};
+    end else if (rspa_ready) begin
+      send_rec   = rspa_rec_q;
+      send_grant = '{trk: trk_i[rspa_rec_q], merging: merging_i[rspa_rec_q]};
+    end else begin
+      send_rec   = backlog_rec_q;
+      send_grant = '{trk: trk_i[backlog_rec_q], merging: merging_i[backlog_rec_q]};
+      send_valid = backlog_ready;
+    end
+  end
+
+  // Grants that arrived last cycle and the current candidate are not picked
+  assign backlog_req = gpend_i & ~rec_onehot(
+      gdata_valid_q, gdata_rec_q
+  ) & ~rec_onehot(
+      rspa_valid_q, rspa_rec_q
+  ) & ~rec_onehot(
+      backlog_valid_q, backlog_rec_q
+  );
 
   agl_rr_arb #(
       .N(LINE_RECORDS)
-  ) u_grant_arb (
+  ) u_backlog_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (grant_req),
+      .req_i      (backlog_req),
       .advance_i  (1'b1),
-      .gnt_o      (grant_gnt),
-      .gnt_idx_o  (grant_idx),
-      .gnt_valid_o(grant_pick)
+      .gnt_o      (backlog_gnt),
+      .gnt_idx_o  (backlog_idx),
+      .gnt_valid_o(backlog_pick)
   );
 
-  assign grant_pick_o    = grant_pick;
-  assign grant_rec_o     = grant_idx;
-  assign grant_valid_o   = grant_pick;
-  assign grant_o.trk     = trk_i[grant_idx];
-  assign grant_o.merging = merging_i[grant_idx];
+  assign grant_sent_o  = rec_onehot(send_valid, send_rec);
+  assign grant_rec_o   = send_rec;
+  assign grant_valid_o = send_valid;
+  assign grant_o       = send_grant;
 
   logic unused_signals;
-  assign unused_signals = ^{wreq_gnt, grant_gnt};
+  assign unused_signals = ^{backlog_gnt};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
   `AGL_ASSERT_HANDSHAKE(a_wreq, wreq_valid_o, wreq_ready_i, wreq_o)
+
+  // Merge done follows GRANT_DATA by two cycles, so its grant is never late
+  `AGL_ASSERT(
+      a_gdata_in_time,
+      gdata_valid_q |-> (send_valid && (send_rec == gdata_rec_q)) || !gpend_i[gdata_rec_q] || grant_hold_i[gdata_rec_q])
+  `AGL_ASSERT(a_grant_waiting, grant_valid_o |-> gpend_i[send_rec])
+  `AGL_ASSERT(a_snoop_grant_waiting, snoop_grant_i |-> gpend_i[snoop_rec_i])
 
 endmodule

@@ -29,10 +29,8 @@ module agl_snoop_table
     input logic     [REC_BITS-1:0] chain_pred_i,
 
     // Request queue and grant delivery
-    input logic                request_sent_i,
-    input logic [REC_BITS-1:0] request_rec_i,
-    input logic                grant_sent_i,
-    input logic [REC_BITS-1:0] grant_rec_i,
+    input logic [LINE_RECORDS-1:0] request_sent_i,
+    input logic [LINE_RECORDS-1:0] grant_sent_i,
 
     // Inbound events
     input logic                rspa_grant_i,
@@ -70,13 +68,11 @@ module agl_snoop_table
     input logic [ REC_BITS-1:0] end_rec_i  [END_PORTS],
 
     // Pool and output pickers
-    input logic                      release_pick_i,
-    input logic       [REC_BITS-1:0] release_rec_i,
-    input logic                      fail_pick_i,
-    input logic       [TRK_BITS-1:0] fail_trk_i,
-    input logic                      err_pick_i,
-    input logic       [REC_BITS-1:0] err_rec_i,
-    input err_kinds_t                err_kinds_i,
+    input logic       [LINE_RECORDS-1:0] release_clear_i,
+    input logic       [ WR_TRACKERS-1:0] fail_clear_i,
+    input logic                          err_pick_i,
+    input logic       [    REC_BITS-1:0] err_rec_i,
+    input err_kinds_t                    err_kinds_i,
 
     // Record fields
     output rec_state_e                    state_o    [LINE_RECORDS],
@@ -136,49 +132,63 @@ module agl_snoop_table
   // Declarations
   // ==========================================================================
 
-  rec_state_e state_q        [LINE_RECORDS];
-  rec_state_e state_d        [LINE_RECORDS];
-  wr_trk_t    trk_q          [LINE_RECORDS];
-  bslot_t     bslot_q        [LINE_RECORDS];
-  axi_id_t    id_q           [LINE_RECORDS];
-  age_t       age_q          [LINE_RECORDS];
-  rec_sel_t   succ_q         [LINE_RECORDS];
-  rec_sel_t   succ_d         [LINE_RECORDS];
-  tout_age_t  tage_q         [LINE_RECORDS];
-  tout_age_t  tage_d         [LINE_RECORDS];
-  err_kinds_t err_pend_q     [LINE_RECORDS];
-  err_kinds_t err_pend_d     [LINE_RECORDS];
-  rec_vec_t   full_q;
-  rec_vec_t   empty_q;
-  rec_vec_t   tail_q;
-  rec_vec_t   tail_d;
-  rec_vec_t   pred_q;
-  rec_vec_t   pred_d;
-  rec_vec_t   succ_valid_q;
-  rec_vec_t   succ_valid_d;
-  rec_vec_t   linked_q;
-  rec_vec_t   linked_d;
-  rec_vec_t   credited_q;
-  rec_vec_t   credited_d;
-  rec_vec_t   poison_q;
-  rec_vec_t   poison_d;
-  rec_vec_t   merging_q;
-  rec_vec_t   merging_d;
-  rec_vec_t   pend_q;
-  rec_vec_t   pend_d;
-  rec_vec_t   gpend_q;
-  rec_vec_t   gpend_d;
-  rec_vec_t   release_q;
-  rec_vec_t   release_d;
-  rec_vec_t   late_q;
-  rec_vec_t   late_d;
-  trk_vec_t   fail_pend_q;
-  trk_vec_t   fail_pend_d;
+  rec_state_e                 state_q        [LINE_RECORDS];
+  rec_state_e                 state_d        [LINE_RECORDS];
+  wr_trk_t                    trk_q          [LINE_RECORDS];
+  bslot_t                     bslot_q        [LINE_RECORDS];
+  axi_id_t                    id_q           [LINE_RECORDS];
+  age_t                       age_q          [LINE_RECORDS];
+  rec_sel_t                   succ_q         [LINE_RECORDS];
+  rec_sel_t                   succ_d         [LINE_RECORDS];
+  tout_age_t                  tage_q         [LINE_RECORDS];
+  tout_age_t                  tage_d         [LINE_RECORDS];
+  err_kinds_t                 err_pend_q     [LINE_RECORDS];
+  err_kinds_t                 err_pend_d     [LINE_RECORDS];
+  rec_vec_t                   full_q;
+  rec_vec_t                   empty_q;
+  rec_vec_t                   tail_q;
+  rec_vec_t                   tail_d;
+  rec_vec_t                   pred_q;
+  rec_vec_t                   pred_d;
+  rec_vec_t                   succ_valid_q;
+  rec_vec_t                   succ_valid_d;
+  rec_vec_t                   linked_q;
+  rec_vec_t                   linked_d;
+  rec_vec_t                   credited_q;
+  rec_vec_t                   credited_d;
+  rec_vec_t                   poison_q;
+  rec_vec_t                   poison_d;
+  rec_vec_t                   merging_q;
+  rec_vec_t                   merging_d;
+  rec_vec_t                   pend_q;
+  rec_vec_t                   pend_d;
+  rec_vec_t                   gpend_q;
+  rec_vec_t                   gpend_d;
+  rec_vec_t                   release_q;
+  rec_vec_t                   release_d;
+  rec_vec_t                   late_q;
+  rec_vec_t                   late_d;
+  trk_vec_t                   fail_pend_q;
+  trk_vec_t                   fail_pend_d;
 
-  rec_vec_t   chain_done_vec;
-  rec_vec_t   chain_gnt;
-  rec_vec_t   end_vec;
-  rec_vec_t   wake_vec;
+  rec_vec_t                   chain_done_vec;
+  rec_vec_t                   chain_req;
+  rec_vec_t                   chain_gnt;
+  rec_sel_t                   chain_idx;
+  logic                       chain_pick;
+  logic                       chain_pick_q;
+  rec_sel_t                   chain_rec_q;
+  rec_vec_t                   end_vec;
+  rec_vec_t                   wake_vec;
+  rec_vec_t                   end_onehot     [   END_PORTS];
+  rec_vec_t                   wake_onehot    [   END_PORTS];
+  logic                       link_valid_q;
+  rec_sel_t                   link_rec_q;
+  rec_sel_t                   link_pred_q;
+  logic       [END_PORTS-1:0] end_valid_q;
+  rec_sel_t                   end_rec_q      [   END_PORTS];
+  logic       [END_PORTS-1:0] link_end_hit;
+  logic                       link_wake;
 
   // ==========================================================================
   // State classes
@@ -214,29 +224,87 @@ module agl_snoop_table
   // Chain release
   // ==========================================================================
 
+  // The pick is registered and ends its record one cycle later. The record
+  // stays finished meanwhile, so only the one in flight is masked.
+
+  assign chain_req = chain_done_vec & ~rec_onehot(chain_pick_q, chain_rec_q);
+
   agl_rr_arb #(
       .N(LINE_RECORDS)
   ) u_chain_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (chain_done_vec),
+      .req_i      (chain_req),
       .advance_i  (1'b1),
       .gnt_o      (chain_gnt),
-      .gnt_idx_o  (chain_rec_o),
-      .gnt_valid_o(chain_pick_o)
+      .gnt_idx_o  (chain_idx),
+      .gnt_valid_o(chain_pick)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_pick_q <= 1'b0;
+    end else begin
+      chain_pick_q <= chain_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    chain_rec_q <= chain_idx;
+  end
+
+  assign chain_pick_o = chain_pick_q;
+  assign chain_rec_o  = chain_rec_q;
 
   // ==========================================================================
   // Ends and wakes
   // ==========================================================================
 
+  // A line lookup does not mask records that end in its second cycle, to
+  // keep the end ports off the CAM encode. A record linked behind such a
+  // record is woken one cycle later from the registered end ports.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+      end_valid_q  <= '0;
+    end else begin
+      link_valid_q <= decide_i && chain_hit_i;
+      end_valid_q  <= end_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    link_rec_q  <= decide_rec_i;
+    link_pred_q <= chain_pred_i;
+    end_rec_q   <= end_rec_i;
+  end
+
   always_comb begin
-    end_vec  = '0;
-    wake_vec = '0;
     for (int unsigned p = 0; p < END_PORTS; p++) begin
-      end_vec = end_vec | rec_onehot(end_valid_i[p], end_rec_i[p]);
-      wake_vec = wake_vec |
-          rec_onehot(end_valid_i[p] && succ_valid_q[end_rec_i[p]], succ_q[end_rec_i[p]]);
+      link_end_hit[p] = end_valid_q[p] && (end_rec_q[p] == link_pred_q);
+    end
+  end
+
+  assign link_wake = link_valid_q && (|link_end_hit);
+
+  for (genvar p = 0; p < END_PORTS; p++) begin : g_end_onehot
+    assign end_onehot[p] = rec_onehot(end_valid_i[p], end_rec_i[p]);
+    assign wake_onehot[p] = rec_onehot(
+        end_valid_i[p] && succ_valid_q[end_rec_i[p]], succ_q[end_rec_i[p]]
+    );
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      logic [END_PORTS-1:0] ends;
+      logic [END_PORTS-1:0] wakes;
+      for (int unsigned p = 0; p < END_PORTS; p++) begin
+        ends[p]  = end_onehot[p][r];
+        wakes[p] = wake_onehot[p][r];
+      end
+      end_vec[r]  = |ends;
+      wake_vec[r] = (|wakes) || (link_wake && (link_rec_q == rec_sel_t'(r)));
     end
   end
 
@@ -309,16 +377,16 @@ module agl_snoop_table
       end
     end
 
-    // Request sent to the fabric engine
-    if (request_sent_i) begin
-      pend_d[request_rec_i] = 1'b0;
-      credited_d[request_rec_i] = 1'b0;
-      state_d[request_rec_i] = (state_q[request_rec_i] == REC_CANCEL_QUEUED) ?
-          REC_CANCEL_SENT : REC_REQUEST;
-    end
-
-    if (grant_sent_i) begin
-      gpend_d[grant_rec_i] = 1'b0;
+    // Request sent to the fabric engine, grant sent to the ordering engine
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      if (request_sent_i[r]) begin
+        pend_d[r]     = 1'b0;
+        credited_d[r] = 1'b0;
+        state_d[r]    = (state_q[r] == REC_CANCEL_QUEUED) ? REC_CANCEL_SENT : REC_REQUEST;
+      end
+      if (grant_sent_i[r]) begin
+        gpend_d[r] = 1'b0;
+      end
     end
 
     // RSP.A
@@ -396,7 +464,7 @@ module agl_snoop_table
             pend_d[retire_rec_i]   = 1'b0;
             linked_d[retire_rec_i] = 1'b0;
           end
-          REC_REQUEST: begin
+          REC_REQUEST, REC_RETRIED: begin
             linked_d[retire_rec_i] = 1'b0;
           end
           REC_GRANTED: begin
@@ -456,13 +524,8 @@ module agl_snoop_table
       end
     end
 
-    if (release_pick_i) begin
-      release_d[release_rec_i] = 1'b0;
-    end
-
-    if (fail_pick_i) begin
-      fail_pend_d[fail_trk_i] = 1'b0;
-    end
+    release_d   = release_d & ~release_clear_i;
+    fail_pend_d = fail_pend_d & ~fail_clear_i;
 
     // A retired tracker may be reused at once, so a fail not yet sent is dropped
     if (retire_valid_i) begin
@@ -554,7 +617,7 @@ module agl_snoop_table
 `ifndef SYNTHESIS
 `ifndef AGL_NO_ASSERT
   // A grant request leaves only with no live predecessor
-  `AGL_ASSERT(a_request_no_pred, request_sent_i |-> !pred_q[request_rec_i])
+  `AGL_ASSERT(a_request_no_pred, (request_sent_i & pred_q) == '0)
 
   // Every end hits a live record, and no record ends twice in one cycle
   for (genvar p = 0; p < END_PORTS; p++) begin : g_end_port
