@@ -69,7 +69,7 @@ test:
 # ============================================================================
 
 model:
-	bash dv/protocol/run_models.sh
+	bash dv/protocol/run_models.sh $(BUILD)/model
 
 formal:
 	bash dv/formal/run_formal.sh
