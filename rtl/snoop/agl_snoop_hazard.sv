@@ -206,9 +206,9 @@ module agl_snoop_hazard
   logic                            cancel_sent;
   line_addr_t                      wreq_addr;
   rec_vec_t                        grant_sent;
-  rec_sel_t                        grant_rec;
   logic                            snoop_grant;
   logic                            grant_now;
+  logic                            s2_retire;
 
   // Timeouts
   rec_sel_t                        tout_idx;
@@ -374,18 +374,18 @@ module agl_snoop_hazard
 
   assign s2_state = state_q[s2_rec_q];
   assign s2_owner = s2_valid_q && s2_hit_q;
+
   // A grant not yet delivered goes to the ordering engine in the decision
   // cycle, so the engine judges the query with the grant in hand and a drop
   // cancels it there. Only when a GRANT_DATA takes the port is the grant
   // cancelled here alone, which is safe because such a grant never carries
   // a merge.
-  assign snoop_grant = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] &&
-      !retire_mask[s2_rec_q];
-  assign grant_now = grant_valid_o && (grant_rec == s2_rec_q);
+  assign s2_retire = retire_valid_i && (retire_rec == s2_rec_q);
+  assign snoop_grant = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] && !s2_retire;
   assign owner_granted = s2_owner && (s2_state == REC_GRANTED) &&
-      (!gpend_q[s2_rec_q] || grant_now || retire_mask[s2_rec_q]);
+      (!gpend_q[s2_rec_q] || grant_now || s2_retire);
   assign owner_grant_pending = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] &&
-      !grant_now && !retire_mask[s2_rec_q];
+      !grant_now && !s2_retire;
   assign owner_cancel_queued = s2_owner && (s2_state == REC_CANCEL_QUEUED);
 
   agl_snoop_decide #(
@@ -571,7 +571,8 @@ module agl_snoop_hazard
       .pend_i        (pend_q),
       .gpend_i       (gpend_q),
       .request_hold_i(hold_vec),
-      .grant_hold_i  (retire_mask),
+      .retire_valid_i(retire_valid_i),
+      .retire_rec_i  (retire_rec),
       .request_sent_o(request_sent),
       .request_pick_o(request_pick),
       .cancel_sent_o (cancel_sent),
@@ -585,8 +586,8 @@ module agl_snoop_hazard
       .gdata_rec_i   (dati_rec),
       .snoop_grant_i (snoop_grant),
       .snoop_rec_i   (s2_rec_q),
+      .snoop_sent_o  (grant_now),
       .grant_sent_o  (grant_sent),
-      .grant_rec_o   (grant_rec),
       .grant_valid_o (grant_valid_o),
       .grant_o       (grant_o)
   );

@@ -26,7 +26,8 @@ module agl_snoop_request
 
     // Records held back this cycle
     input logic [LINE_RECORDS-1:0] request_hold_i,
-    input logic [LINE_RECORDS-1:0] grant_hold_i,
+    input logic                    retire_valid_i,
+    input logic [    REC_BITS-1:0] retire_rec_i,
 
     // Request queue
     output logic       [LINE_RECORDS-1:0] request_sent_o,
@@ -47,8 +48,8 @@ module agl_snoop_request
     input logic [REC_BITS-1:0] snoop_rec_i,
 
     // Grant delivery
+    output logic                          snoop_sent_o,
     output logic       [LINE_RECORDS-1:0] grant_sent_o,
-    output logic       [    REC_BITS-1:0] grant_rec_o,
     output logic                          grant_valid_o,
     output trk_grant_t                    grant_o
 );
@@ -204,10 +205,12 @@ module agl_snoop_request
 
   // A grant is sent only while it is still waiting and its record is not
   // retiring in this cycle
-  assign gdata_ready   = gdata_valid_q && gpend_i[gdata_rec_q] && !grant_hold_i[gdata_rec_q];
-  assign rspa_ready    = rspa_valid_q && gpend_i[rspa_rec_q] && !grant_hold_i[rspa_rec_q];
+  assign gdata_ready = gdata_valid_q && gpend_i[gdata_rec_q] &&
+      !(retire_valid_i && (retire_rec_i == gdata_rec_q));
+  assign rspa_ready = rspa_valid_q && gpend_i[rspa_rec_q] &&
+      !(retire_valid_i && (retire_rec_i == rspa_rec_q));
   assign backlog_ready = backlog_valid_q && gpend_i[backlog_rec_q] &&
-      !grant_hold_i[backlog_rec_q];
+      !(retire_valid_i && (retire_rec_i == backlog_rec_q));
 
   // Each source reads its own tracker, and the priority select comes last
   always_comb begin
@@ -249,8 +252,9 @@ module agl_snoop_request
       .gnt_valid_o(backlog_pick)
   );
 
+  assign snoop_sent_o  = snoop_grant_i && (!gdata_ready || (gdata_rec_q == snoop_rec_i));
   assign grant_sent_o  = rec_onehot(send_valid, send_rec);
-  assign grant_rec_o   = send_rec;
+
   assign grant_valid_o = send_valid;
   assign grant_o       = send_grant;
 
@@ -266,7 +270,8 @@ module agl_snoop_request
   // Merge done follows GRANT_DATA by two cycles, so its grant is never late
   `AGL_ASSERT(
       a_gdata_in_time,
-      gdata_valid_q |-> (send_valid && (send_rec == gdata_rec_q)) || !gpend_i[gdata_rec_q] || grant_hold_i[gdata_rec_q])
+      gdata_valid_q |-> (send_valid && (send_rec == gdata_rec_q)) || !gpend_i[gdata_rec_q] || (retire_valid_i && (retire_rec_i == gdata_rec_q)))
+  `AGL_ASSERT(a_snoop_sent, snoop_sent_o |-> (send_valid && (send_rec == snoop_rec_i)))
   `AGL_ASSERT(a_grant_waiting, grant_valid_o |-> gpend_i[send_rec])
   `AGL_ASSERT(a_snoop_grant_waiting, snoop_grant_i |-> gpend_i[snoop_rec_i])
 
