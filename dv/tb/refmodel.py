@@ -56,10 +56,10 @@ def beat_lanes(beat_addr, size):
     return lo, hi
 
 
-def burst_rejected(length, burst):
-    if burst == BURST_FIXED or burst not in (BURST_INCR, BURST_WRAP):
+def burst_rejected(addr, length, size, burst):
+    if burst not in (BURST_INCR, BURST_WRAP):
         return True
-    return burst == BURST_WRAP and (length + 1) not in WRAP_LENGTHS
+    return burst == BURST_WRAP and ((length + 1) not in WRAP_LENGTHS or addr % (1 << size))
 
 
 # ============================================================================
@@ -104,7 +104,7 @@ class WriteTxn:
         self.strict = strict
         self.seq = seq
         self.cycle = cycle
-        self.rejected = burst_rejected(length, burst)
+        self.rejected = burst_rejected(addr, length, size, burst)
         self.beats = beat_addresses(addr, length, size, burst)
         self.beats_seen = 0
         self.lines = []
@@ -127,6 +127,7 @@ class ReadTxn:
         self.burst = burst
         self.stamp = stamp
         self.cycle = cycle
+        self.rejected = burst_rejected(addr, length, size, burst)
         self.beats = beat_addresses(addr, length, size, burst)
         self.beats_seen = 0
         self.values = []
@@ -317,6 +318,11 @@ class RefModel:
             self._error(f"cycle {cycle}: {txn} beat {beat} RLAST={rlast}, expected {int(last)}")
         if last:
             queue.popleft()
+        if txn.rejected:
+            if rresp != RESP_SLVERR or rdata != 0:
+                self._error(f"cycle {cycle}: rejected {txn} beat {beat} RRESP={rresp}, "
+                            f"expected SLVERR with zero data")
+            return txn
         if rresp != RESP_OKAY:
             return self._error(f"cycle {cycle}: {txn} beat {beat} RRESP={rresp}, expected OKAY")
 

@@ -2,6 +2,9 @@
 # tb_directed.py : directed top-level tests of the bridge
 # ============================================================================
 
+import json
+import os
+
 import cocotb
 from cocotb.triggers import Event
 
@@ -47,7 +50,7 @@ async def read_and_compare(env, addr, expected, size=6, arid=0, burst=BURST_INCR
 # ============================================================================
 
 @cocotb.test()
-async def incr_full_lines(dut):
+async def test_incr_full_lines(dut):
     env = await start(dut)
     region = BASE
     for index, lines in enumerate((1, 2, 4, 16, 3)):
@@ -59,7 +62,7 @@ async def incr_full_lines(dut):
 
 
 @cocotb.test()
-async def axsize_sweep(dut):
+async def test_axsize_sweep(dut):
     env = await start(dut)
     region = BASE + 0x10 * PAGE
     for size in range(7):
@@ -75,7 +78,7 @@ async def axsize_sweep(dut):
 
 
 @cocotb.test()
-async def unaligned_first_beats(dut):
+async def test_unaligned_first_beats(dut):
     env = await start(dut)
     region = BASE + 0x20 * PAGE
     for size in (6, 5, 3, 2):
@@ -89,7 +92,7 @@ async def unaligned_first_beats(dut):
 
 
 @cocotb.test()
-async def wrap_bursts(dut):
+async def test_wrap_bursts(dut):
     env = await start(dut, writer="raw")
     region = BASE + 0x30 * PAGE
     for beats in (2, 4, 8, 16):
@@ -107,7 +110,7 @@ async def wrap_bursts(dut):
 
 
 @cocotb.test()
-async def wrap_returns_to_first_line(dut):
+async def test_wrap_returns_to_first_line(dut):
     env = await start(dut, writer="raw")
     region = BASE + 0x40 * PAGE
     # 32-byte beats from 0x20 in a 128-byte window touch lines 0, 1 and 0 again
@@ -126,7 +129,7 @@ async def wrap_returns_to_first_line(dut):
 
 
 @cocotb.test()
-async def fixed_burst_slverr(dut):
+async def test_fixed_burst_slverr(dut):
     env = await start(dut)
     region = BASE + 0x50 * PAGE
     for size, beats in ((6, 4), (3, 2), (6, 1)):
@@ -142,7 +145,7 @@ async def fixed_burst_slverr(dut):
 
 
 @cocotb.test()
-async def illegal_wrap_length_slverr(dut):
+async def test_illegal_wrap_length_slverr(dut):
     env = await start(dut, writer="raw")
     region = BASE + 0x58 * PAGE
     for beats in (3, 5, 32):
@@ -156,7 +159,22 @@ async def illegal_wrap_length_slverr(dut):
 
 
 @cocotb.test()
-async def fixed_write_then_read(dut):
+async def test_rejected_read_slverr(dut):
+    env = await start(dut)
+    region = BASE + 0x5C * PAGE
+    # FIXED, a three-beat WRAP and a WRAP from an address off its beat size
+    for burst, addr, length, size in ((BURST_FIXED, region, 4 * LINE_BYTES, 6),
+                                      (BURST_WRAP, region + PAGE, 3 * LINE_BYTES, 6),
+                                      (BURST_WRAP, region + 2 * PAGE + 4, 32, 3)):
+        reads = env.home.stats["reads"]
+        resp = await env.read(addr, length, arid=9, burst=burst, size=size)
+        expect(resp == RESP_SLVERR, f"rejected read at 0x{addr:x} answered {resp}")
+        expect(env.home.stats["reads"] == reads, f"rejected read at 0x{addr:x} reached the home")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_fixed_write_then_read(dut):
     env = await start(dut)
     region = BASE + 0x60 * PAGE
     # The read is stamped behind the rejected strict write and must still return
@@ -174,7 +192,7 @@ async def fixed_write_then_read(dut):
 # ============================================================================
 
 @cocotb.test()
-async def strobe_patterns(dut):
+async def test_strobe_patterns(dut):
     env = await start(dut, writer="raw")
     region = BASE + 0x70 * PAGE
     patterns = [
@@ -206,7 +224,7 @@ async def strobe_patterns(dut):
 
 
 @cocotb.test()
-async def bursts_4k(dut):
+async def test_bursts_4k(dut):
     env = await start(dut)
     region = BASE + 0x100 * PAGE
     blocks = [env.rng.randbytes(PAGE) for _ in range(4)]
@@ -224,7 +242,7 @@ async def bursts_4k(dut):
 # ============================================================================
 
 @cocotb.test()
-async def same_line_chain(dut):
+async def test_same_line_chain(dut):
     env = await start(dut)
     line = BASE + 0x110 * PAGE
     events = []
@@ -242,7 +260,7 @@ async def same_line_chain(dut):
 
 
 @cocotb.test()
-async def same_line_against_comp(dut):
+async def test_same_line_write_meets_comp(dut):
     home = HomeConfig(grant_latency=(20, 20), comp_latency=(30, 30))
     env = await start(dut, home=home)
     region = BASE + 0x120 * PAGE
@@ -263,7 +281,7 @@ async def same_line_against_comp(dut):
 
 
 @cocotb.test()
-async def full_empty_full_one_line(dut):
+async def test_full_empty_full_same_line(dut):
     env = await start(dut, writer="raw", home=HomeConfig(grant_latency=(20, 40), comp_latency=(20, 60)))
     region = BASE + 0x130 * PAGE
     for round_index in range(12):
@@ -288,7 +306,7 @@ async def full_empty_full_one_line(dut):
 # ============================================================================
 
 @cocotb.test()
-async def read_behind_strict_write(dut):
+async def test_read_behind_strict_write(dut):
     env = await start(dut)
     region = BASE + 0x140 * PAGE
     for index in range(24):
@@ -305,7 +323,7 @@ async def read_behind_strict_write(dut):
 
 
 @cocotb.test()
-async def relaxed_passes_strict(dut):
+async def test_relaxed_passes_strict(dut):
     region = BASE + 0x150 * PAGE
     slow = region // LINE_BYTES
     env = await start(dut, home=HomeConfig(grant_latency=(10, 20), slow_lines={slow: 600}))
@@ -327,7 +345,7 @@ async def relaxed_passes_strict(dut):
 
 
 @cocotb.test()
-async def strict_never_passes(dut):
+async def test_strict_never_passes(dut):
     region = BASE + 0x160 * PAGE
     slow_strict = region // LINE_BYTES
     slow_relaxed = slow_strict + 8
@@ -353,7 +371,7 @@ async def strict_never_passes(dut):
 
 
 @cocotb.test()
-async def exclusive_access_okay(dut):
+async def test_exclusive_access_okay(dut):
     env = await start(dut)
     region = BASE + 0x170 * PAGE
     data = env.rng.randbytes(LINE_BYTES)
@@ -366,7 +384,7 @@ async def exclusive_access_okay(dut):
 
 
 @cocotb.test()
-async def response_order_with_backpressure(dut):
+async def test_response_order_with_backpressure(dut):
     region = BASE + 0x180 * PAGE
     slow = region // LINE_BYTES
     env = await start(dut, home=HomeConfig(grant_latency=(5, 30), read_latency=(5, 120),
@@ -389,7 +407,7 @@ async def response_order_with_backpressure(dut):
 
 
 @cocotb.test()
-async def grant_and_grant_data_same_cycle(dut):
+async def test_grant_and_grant_data_same_cycle(dut):
     region = BASE + 0x190 * PAGE
     lines = {region // LINE_BYTES, region // LINE_BYTES + 1}
     env = await start(dut, home=HomeConfig(grant_latency=(10, 10), batch_lines=lines))
@@ -405,6 +423,7 @@ async def grant_and_grant_data_same_cycle(dut):
 # ============================================================================
 
 REG_ID = 0x000
+REG_BUILD_CFG = 0x004
 REG_STATUS = 0x00C
 REG_SCRATCH = 0x03C
 REG_UNMAPPED = 0xFF0
@@ -413,12 +432,23 @@ STATUS_LINK_UP = 4
 
 
 @cocotb.test()
-async def registers_id_scratch(dut):
+async def test_registers_id_scratch(dut):
     env = await start(dut)
     apb = env.apb
     apb.return_int = True
     value = await apb.read(REG_ID)
     expect(value == ID_VALUE, f"ID reads 0x{value:08x}, expected 0x{ID_VALUE:08x}")
+
+    params = json.loads(os.environ["AGL_BUILD_PARAMS"])
+    sizes = {"WR_TRACKERS": 128, "RD_TRACKERS": 128, "LINE_RECORDS": 256, "B_SLOTS": 256,
+             "AR_QUEUE": 128}
+    sizes.update({key: value for key, value in params.items() if key in sizes})
+    expected = params["MERGE_EN"] | params["RELAXED_EN"] << 1
+    for shift, key in ((8, "WR_TRACKERS"), (12, "RD_TRACKERS"), (16, "LINE_RECORDS"),
+                       (20, "B_SLOTS"), (24, "AR_QUEUE")):
+        expected |= (sizes[key].bit_length() - 1) << shift
+    value = await apb.read(REG_BUILD_CFG)
+    expect(value == expected, f"BUILD_CFG reads 0x{value:08x}, expected 0x{expected:08x}")
 
     await apb.write(REG_SCRATCH, 0xA5A5_5A5A)
     value = await apb.read(REG_SCRATCH)

@@ -32,7 +32,7 @@ def report(name, figure, target, detail):
 
 
 @cocotb.test()
-async def write_throughput(dut):
+async def test_write_throughput(dut):
     home = HomeConfig(grant_latency=(80, 80), comp_latency=(80, 80))
     env = Env(dut, seed=cocotb.RANDOM_SEED, home=home, max_cycles=250_000)
     await env.start()
@@ -47,7 +47,7 @@ async def write_throughput(dut):
     stats = env.home.stats
     window = stats["last_commit"] - env.first_w + 1
     figure = stats["commits"] / window
-    ok, text = report("write_throughput", figure, WRITE_TARGET,
+    ok, text = report("test_write_throughput", figure, WRITE_TARGET,
                       f"{stats['commits']} lines committed in {window} cycles from the first W beat, "
                       f"80-cycle grants, no snoops")
     env.log.info(text)
@@ -58,7 +58,7 @@ async def write_throughput(dut):
 
 
 @cocotb.test()
-async def read_throughput(dut):
+async def test_read_throughput(dut):
     home = HomeConfig(read_latency=(100, 100))
     env = Env(dut, seed=cocotb.RANDOM_SEED, home=home, max_cycles=250_000)
     await env.start()
@@ -72,7 +72,7 @@ async def read_throughput(dut):
 
     window = env.last_r - env.first_ar + 1
     figure = env.r_beats / window
-    ok, text = report("read_throughput", figure, READ_TARGET,
+    ok, text = report("test_read_throughput", figure, READ_TARGET,
                       f"{env.r_beats} lines returned in {window} cycles from the first AR, "
                       f"16 IDs, 100-cycle data latency")
     env.log.info(text)

@@ -85,13 +85,13 @@ async def run_random(dut, home):
 
 
 @cocotb.test()
-async def random_mixed(dut):
+async def test_random_mixed(dut):
     home = HomeConfig(grant_latency=(2, 100), read_latency=(2, 100), comp_latency=(2, 60))
     await run_random(dut, home)
 
 
 @cocotb.test()
-async def random_snoop_retry(dut):
+async def test_phantom_dirty_lines_random(dut):
     home = HomeConfig(grant_latency=(2, 100), read_latency=(2, 100), comp_latency=(2, 60),
                       snoop_rate=0.05, same_cycle_snoop_rate=0.05, retry_rate=0.05,
                       phantom_rate=0.02, phantom_lines=pool_lines(), enforce_snoop_bound=True)

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import functools
+import json
 import os
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -44,44 +45,45 @@ BUILDS = {
 # Each entry is (cocotb module, test name, build, seed).
 
 DIRECTED = [
-    "incr_full_lines",
-    "axsize_sweep",
-    "unaligned_first_beats",
-    "wrap_bursts",
-    "wrap_returns_to_first_line",
-    "fixed_burst_slverr",
-    "illegal_wrap_length_slverr",
-    "fixed_write_then_read",
-    "strobe_patterns",
-    "bursts_4k",
-    "same_line_chain",
-    "same_line_against_comp",
-    "full_empty_full_one_line",
-    "read_behind_strict_write",
-    "relaxed_passes_strict",
-    "strict_never_passes",
-    "exclusive_access_okay",
-    "response_order_with_backpressure",
-    "registers_id_scratch",
-    "grant_and_grant_data_same_cycle",
+    "test_incr_full_lines",
+    "test_axsize_sweep",
+    "test_unaligned_first_beats",
+    "test_wrap_bursts",
+    "test_wrap_returns_to_first_line",
+    "test_fixed_burst_slverr",
+    "test_illegal_wrap_length_slverr",
+    "test_fixed_write_then_read",
+    "test_rejected_read_slverr",
+    "test_strobe_patterns",
+    "test_bursts_4k",
+    "test_same_line_chain",
+    "test_same_line_write_meets_comp",
+    "test_full_empty_full_same_line",
+    "test_read_behind_strict_write",
+    "test_relaxed_passes_strict",
+    "test_strict_never_passes",
+    "test_exclusive_access_okay",
+    "test_response_order_with_backpressure",
+    "test_registers_id_scratch",
+    "test_grant_and_grant_data_same_cycle",
 ]
 
 CASES = (
     [("tb_directed", name, "default", 1) for name in DIRECTED]
     + [("tb_directed", name, "small", 4) for name in DIRECTED]
     + [("tb_directed", name, "small_no_merge", 2) for name in
-       ("strobe_patterns", "axsize_sweep", "same_line_chain", "read_behind_strict_write",
-        "unaligned_first_beats", "wrap_bursts")]
+       ("test_strobe_patterns", "test_axsize_sweep", "test_same_line_chain", "test_read_behind_strict_write",
+        "test_unaligned_first_beats", "test_wrap_bursts")]
     + [("tb_directed", name, "small_no_relaxed", 3) for name in
-       ("relaxed_passes_strict", "strict_never_passes", "read_behind_strict_write")]
-    + [("tb_random", "random_mixed", "default", 11),
-       ("tb_random", "random_mixed", "small", 12),
-       ("tb_random", "random_mixed", "small_no_merge", 13),
-       ("tb_random", "random_mixed", "small_no_relaxed", 14),
-       ("tb_random", "random_snoop_retry", "small", 15),
-       ("tb_random", "random_snoop_retry", "small_no_merge", 16)]
-    + [("tb_perf", "write_throughput", "default", 21),
-       ("tb_perf", "read_throughput", "default", 22)]
+       ("test_relaxed_passes_strict", "test_strict_never_passes", "test_read_behind_strict_write")]
+    + [("tb_random", "test_random_mixed", "default", 11),
+       ("tb_random", "test_random_mixed", "small", 12),
+       ("tb_random", "test_random_mixed", "small_no_merge", 13),
+       ("tb_random", "test_random_mixed", "small_no_relaxed", 14),
+       ("tb_random", "test_phantom_dirty_lines_random", "small", 15),
+       ("tb_random", "test_phantom_dirty_lines_random", "small_no_merge", 16)]
+    + [("tb_perf", "test_write_throughput", "default", 21),
+       ("tb_perf", "test_read_throughput", "default", 22)]
 )
 
 # Failing cases that the project has accepted for now, each with its reason
@@ -159,6 +161,7 @@ def run(module, testcase, build_name, seed):
                 "AGL_RELAXED_EN": str(params["RELAXED_EN"]),
                 "AGL_RESULTS_DIR": str(BUILD_DIR),
                 "AGL_TRACE": os.environ.get("AGL_TRACE", "0"),
+                "AGL_BUILD_PARAMS": json.dumps(params),
             },
             build_dir=BUILD_DIR / build_name,
             test_dir=test_dir,
