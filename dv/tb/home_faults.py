@@ -42,7 +42,7 @@ class FaultRefModel(RefModel):
         self.waiting_read_plans = {}
         self.dropped = set()
 
-    # Plans, matched to AW and AR by start address in acceptance order
+    # Plans matched by start address
     def plan_write(self, addr, resp=RESP_SLVERR, commit=False, complete=True):
         self.waiting_write_plans.setdefault(addr, deque()).append(WritePlan(resp, commit, complete))
 
@@ -72,7 +72,7 @@ class FaultRefModel(RefModel):
         plan = self.write_plans.get(line.txn.index)
         return line.order in self.dropped or (plan is not None and not plan.commit)
 
-    # A line ended at the home without a commit
+    # Line ended without a commit
     def drop(self, addr, why, cycle):
         queue = self.pending_by_addr.get(addr)
         if not queue:
@@ -88,7 +88,7 @@ class FaultRefModel(RefModel):
         queue = self.pending_by_addr.get(addr)
         return queue[0] if queue else None
 
-    # Ordering skips lines that never commit
+    # Lines that never commit
     def _advance_oldest(self):
         lines = self.lines
         while self.oldest < len(lines) and (lines[self.oldest].committed or lines[self.oldest].empty
@@ -149,7 +149,7 @@ class FaultRefModel(RefModel):
         if plan.data == "any":
             return txn
 
-        # Oldest acceptable version, failed strict lines left out
+        # Oldest acceptable version
         line_addr = txn.beats[beat] // LINE_BYTES
         floor = 0
         for line in self.strict_lines_by_addr.get(line_addr, ()):
@@ -306,7 +306,7 @@ class FaultHome(HomeNode):
                 self.comp_actions[("comp", msg["tag"])] = action
         super()._process_dato()
 
-    # Outgoing messages pass through the fault tables
+    # Outgoing messages
     def post(self, lane, delay, msg, on_send=None):
         if lane == "dati":
             _, op, tag, poison, data = msg

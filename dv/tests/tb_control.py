@@ -54,11 +54,11 @@ ERR_ALL = sum(ERR_BIT.values())
 STATUS_IDLE = (HDR["STATUS_WR_IDLE_MASK"] | HDR["STATUS_RD_IDLE_MASK"]
                | HDR["STATUS_LINK_UP_MASK"])
 
-# Parameter defaults of the specification, used where a build leaves them out
+# Sizes of the default build
 SIZE_DEFAULTS = {"WR_TRACKERS": 128, "RD_TRACKERS": 128, "LINE_RECORDS": 256,
                  "B_SLOTS": 256, "AR_QUEUE": 128}
 
-# Outputs that must stay low while the logic is in reset
+# Outputs held low in reset
 RESET_QUIET = ("s_axi_awready", "s_axi_wready", "s_axi_bvalid", "s_axi_arready", "s_axi_rvalid",
                "apb_pready", "reqw_valid", "reqr_valid", "rsps_valid", "dato_valid",
                "snp_crd", "rspa_crd", "rspc_crd", "dati_crd", "bridge_link_active",
@@ -305,7 +305,7 @@ async def registers_access(dut):
     await ctl.expect("CONTAIN_LAST", 0)
     await ctl.expect("STATUS", STATUS_IDLE)
 
-    # SCRATCH under every strobe pattern
+    # SCRATCH strobe patterns
     model = 0
     for strb in range(16):
         value = ctl.rng.getrandbits(32)
@@ -314,7 +314,7 @@ async def registers_access(dut):
         model = (model & ~lanes) | (value & lanes)
         await ctl.expect("SCRATCH", model)
 
-    # Field widths and strobes of the other RW registers
+    # Other RW fields and strobes
     fields = {"IRQ_ENABLE": 0x1F, "TIMEOUT": HDR["TIMEOUT_PRESCALE_MASK"],
               "RETRY_LIMIT": HDR["RETRY_LIMIT_LIMIT_MASK"]}
     for name, mask in fields.items():
@@ -329,7 +329,7 @@ async def registers_access(dut):
         await ctl.write_reg(name, HDR[f"{name}_RESET"])
         await ctl.expect(name, HDR[f"{name}_RESET"])
 
-    # CTRL: QUIESCE holds, CONTAIN_CLEAR reads zero
+    # CTRL bits
     quiesce = HDR["CTRL_QUIESCE_MASK"]
     clear = HDR["CTRL_CONTAIN_CLEAR_MASK"]
     await ctl.write_reg("CTRL", quiesce | clear)
@@ -344,19 +344,19 @@ async def registers_access(dut):
     await ctl.expect("STATUS", STATUS_IDLE)
     check(await ctl.status("CONTAIN_OPEN") == 0, "a clear with no window open set CONTAIN_OPEN")
 
-    # W1C cannot set, and no status bit raises irq_o
+    # W1C and idle interrupt
     await ctl.write_reg("IRQ_ENABLE", 0x1F)
     await ctl.write_reg("ERR_STATUS", 0xFFFFFFFF)
     await ctl.expect("ERR_STATUS", 0)
     await ctl.cycles(3)
     check(ctl.irq() == 0, "irq_o set with ERR_STATUS clear")
 
-    # Log registers with an empty log
+    # Empty error log
     await ctl.write_reg("ERR_LOG_POP", 0xFFFFFFFF)
     await ctl.expect("ERR_LOG_COUNT", 0)
     await ctl.expect("ERR_LOG_INFO", 0)
 
-    # Read-only registers ignore writes
+    # Read-only registers
     for name in ("ID", "BUILD_CFG", "ERR_LOG_COUNT", "ERR_LOG_INFO", "CONTAIN_FIRST",
                  "CONTAIN_LAST"):
         before = await ctl.read_reg(name)
@@ -365,7 +365,7 @@ async def registers_access(dut):
 
     await ctl.write_reg("SCRATCH", 0x5EED0042)
 
-    # Unmapped offsets: PSLVERR, zero data, no write
+    # Unmapped offsets
     mapped = {offset(name) for name in REGISTERS}
     unmapped = [address for address in (0x040, 0x044, 0x07C, 0x100, 0x43C, 0x800, 0xFFC)
                 if address not in mapped]
@@ -384,7 +384,7 @@ async def registers_access(dut):
     await ctl.expect("TIMEOUT", HDR["TIMEOUT_RESET"])
     await ctl.expect("CTRL", 0)
 
-    # Mapped accesses never error, and every access takes the same time
+    # Mapped offsets and access timing
     for record in ctl.watch.apb:
         if record["addr"] & ~3 in mapped:
             check(record["slverr"] == 0, f"PSLVERR on mapped offset 0x{record['addr']:03x}")
@@ -392,13 +392,13 @@ async def registers_access(dut):
               f"{record['wait']} wait states at 0x{record['addr']:03x}, "
               f"{ctl.watch.apb[0]['wait']} on the first access")
 
-    # A write and a read still flow
+    # AXI still flows
     addr = 0x0000_0004_0000
     check(await ctl.write_line(addr) == RESP_OKAY, "write after register tests")
     check(await ctl.read_line(addr) == RESP_OKAY, "read after register tests")
     await ctl.finish()
 
-    # Address bits 1:0 are ignored, so a byte offset reaches the same register
+    # Byte offset in PADDR
     check(await ctl.read_reg("SCRATCH", address=offset("SCRATCH") + 2) == 0x5EED0042,
           "SCRATCH at a byte offset of 2 reads differently")
 
@@ -420,7 +420,7 @@ async def error_on_write_grant(dut):
     await ctl.cycles(5)
     check(not ctl.home.commit_of(line), "a line that got ERROR was committed")
 
-    # Sticky bit, interrupt and W1C
+    # Sticky bit, irq_o and W1C
     await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"])
     check(ctl.irq() == 1, "irq_o low with FABRIC set and enabled")
     await ctl.write_reg("IRQ_ENABLE", 0x1F & ~ERR_BIT["FABRIC"])
@@ -437,21 +437,21 @@ async def error_on_write_grant(dut):
     await ctl.cycles(3)
     check(ctl.irq() == 0, "irq_o still high after W1C")
 
-    # Log entry, then an empty log
+    # Log entry
     await ctl.expect("ERR_LOG_COUNT", 1)
     await ctl.expect_log("FABRIC", 0x5C, ctl.home.tag_of(line), addr)
     await ctl.expect("ERR_LOG_COUNT", 0)
     info = await ctl.read_reg("ERR_LOG_INFO")
     check(field(info, "ERR_LOG_INFO", "VALID") == 0, "ERR_LOG_INFO valid with an empty log")
 
-    # The failed strict write opened containment at its own number
+    # Containment window
     check(await ctl.status("CONTAIN_OPEN") == 1, "containment not open after a failed strict write")
     await ctl.expect("CONTAIN_FIRST", 1)
     await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
     check(await ctl.status("CONTAIN_OPEN") == 0, "containment still open after the clear")
     await ctl.expect("CONTAIN_LAST", 1)
 
-    # The same line is usable again
+    # Same line again
     check(await ctl.write_line(addr, awid=0x5C) == RESP_OKAY, "write after the clear")
     check(await ctl.read_line(addr, arid=0x5C) == RESP_OKAY, "read back after the clear")
     await ctl.finish()
@@ -477,7 +477,7 @@ async def error_on_read(dut):
     await ctl.expect_log("FABRIC", 0x33, tag, addr)
     check(await ctl.status("CONTAIN_OPEN") == 0, "a read error opened containment")
 
-    # Next read of the line and a strict write behind it are normal
+    # Normal traffic afterwards
     check(await ctl.read_line(addr, arid=0x33) == RESP_OKAY, "second read of the line")
     check(await ctl.write_line(addr + LINE_BYTES, awid=1) == RESP_OKAY, "write after a read error")
     await ctl.finish()
@@ -499,7 +499,7 @@ async def comp_with_error(dut):
     await ctl.expect_log("FABRIC", 0x41, ctl.home.commit_of(line)[0]["tag"], addr)
     check(await ctl.status("CONTAIN_OPEN") == 0, "a committed line opened containment")
 
-    # Committed data is visible, and strict writes continue
+    # Normal traffic afterwards
     check(await ctl.read_line(addr) == RESP_OKAY, "read of the committed line")
     check(await ctl.write_line(addr + LINE_BYTES) == RESP_OKAY, "strict write after COMP error")
     await ctl.finish()
@@ -531,7 +531,7 @@ async def poison_on_grant_data(dut):
     addr = 0x0000_0099_0040
     line = line_of(addr)
 
-    # A partial line asks GRANT_PART and is answered with poisoned GRANT_DATA
+    # Partial line, poisoned GRANT_DATA
     ctl.home.inject(line, "poison")
     ctl.ref.plan_write(addr + 16, RESP_SLVERR, commit=True)
     check(await ctl.write_line(addr + 16, ctl.data(24), awid=0x12) == RESP_SLVERR,
@@ -555,7 +555,7 @@ async def retry_limit_and_reissue(dut):
     addr = 0x0000_0031_0000
     line = line_of(addr)
 
-    # A limit of zero fails the line on its first RETRY
+    # Limit of zero
     await ctl.write_reg("RETRY_LIMIT", 0)
     ctl.home.inject(line, "retry_fail")
     ctl.ref.plan_write(addr, RESP_SLVERR, commit=False)
@@ -570,7 +570,7 @@ async def retry_limit_and_reissue(dut):
     await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
     await ctl.write_reg("ERR_STATUS", ERR_ALL)
 
-    # A limit of one allows the same RETRY, and the credited reissue commits
+    # Limit of one
     await ctl.write_reg("RETRY_LIMIT", 1)
     before = len(ctl.home.requests)
     ctl.home.inject(line, "retry")
@@ -589,7 +589,7 @@ async def timeout_late_responses(dut):
     await ctl.write_reg("IRQ_ENABLE", ERR_BIT["TIMEOUT"])
     home = ctl.home
 
-    # TIMEOUT of zero never times out
+    # Timeouts disabled
     await ctl.write_reg("TIMEOUT", 0)
     addr = 0x0000_0200_0000
     home.inject(line_of(addr), "hold")
@@ -599,7 +599,7 @@ async def timeout_late_responses(dut):
     home.release()
     check(await ctl.wait_resp(pending) == RESP_OKAY, "held write after release")
 
-    # Two prescales, each timing out after three to four ticks
+    # Held grant at two prescales
     for prescale in (31, 63):
         await ctl.write_reg("TIMEOUT", prescale)
         addr += 0x1000
@@ -623,7 +623,7 @@ async def timeout_late_responses(dut):
         check(await ctl.status("CONTAIN_OPEN") == 1, "a timed-out write did not open containment")
         await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
 
-        # New traffic reuses trackers, records and B slots
+        # Slot reuse during the orphan
         cancels = len(home.cancels)
         events = [ctl.write_nowait(0x0000_0300_0000 + prescale * 0x10000 + index * LINE_BYTES,
                                    awid=index % 4) for index in range(72)]
@@ -632,22 +632,22 @@ async def timeout_late_responses(dut):
         for event in events:
             check(await ctl.wait_resp(event) == RESP_OKAY, "new traffic during an orphan")
 
-        # A same-line write waits for the orphan. It heads the ordering engine while it
-        # waits, so it is issued only after the new traffic.
+        # The same-line write is issued after the new traffic, because it heads the
+        # ordering engine while it waits for the orphan and would stall everything behind it.
         follow = ctl.write_nowait(addr, awid=0x62)
         await ctl.cycles(100)
         check(not follow.is_set(), "a same-line write finished before the late GRANT")
         check(len([request for request in home.requests if request[3] == line]) == 1,
               "a same-line request was sent while the orphan held the line")
 
-        # Late GRANT is answered with CANCEL, then the follower runs
+        # Late GRANT
         home.release()
         await ctl.until(lambda: len(home.cancels) > cancels, 200, "CANCEL of the late GRANT")
         check([msg["addr"] for msg in home.cancels[cancels:]] == [line],
               "the late GRANT was not answered by exactly one CANCEL of its line")
         check(await ctl.wait_resp(follow) == RESP_OKAY, "same-line write after the orphan ended")
 
-    # A commit whose COMP comes late counts as committed
+    # Late COMP
     await ctl.write_reg("TIMEOUT", 31)
     addr = 0x0000_0400_0000
     line = line_of(addr)
@@ -670,7 +670,7 @@ async def timeout_late_responses(dut):
     home.release()
     check(await ctl.wait_resp(follow) == RESP_OKAY, "same-line write after the late COMP")
 
-    # A read whose data comes late
+    # Late READ_DATA
     addr = 0x0000_0600_0000
     line = line_of(addr)
     home.inject(line, "hold", read=True)
@@ -706,7 +706,7 @@ async def error_log_overflow(dut):
     await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"] | ERR_BIT["LOG_OVERFLOW"])
     check(ctl.irq() == 1, "irq_o low with LOG_OVERFLOW enabled")
 
-    # The oldest entries stay, the later ones were dropped
+    # Oldest eight entries
     for index in range(depth):
         addr = base + index * 0x1000
         await ctl.expect_log("FABRIC", index, ctl.home.tag_of(line_of(addr), read=True), addr)
@@ -728,10 +728,10 @@ async def containment_window_clear(dut):
     home = ctl.home
     lines = {name: 0x0000_0C00_0000 + index * 0x1000 for index, name in enumerate("ABCDEFGH")}
 
-    # Sequence 1 commits normally
+    # Sequence 1
     check(await ctl.write_line(lines["A"]) == RESP_OKAY, "first strict write")
 
-    # Sequence 2 fails late, sequence 3 is granted behind it, a read waits on 3
+    # Sequences 2 and 3, read stamped 3
     home.inject(line_of(lines["B"]), "hold_error")
     ctl.ref.plan_write(lines["B"])
     ctl.ref.plan_write(lines["C"])
@@ -755,10 +755,10 @@ async def containment_window_clear(dut):
     check(await ctl.status("CONTAIN_OPEN") == 1, "containment not open")
     await ctl.expect("CONTAIN_FIRST", 2)
 
-    # Relaxed writes proceed inside the window
+    # Relaxed write in the window
     check(await ctl.write_line(lines["H"], relaxed=True) == RESP_OKAY, "relaxed write in the window")
 
-    # Sequence 4 waits for its grant while software clears the window
+    # Clear while sequence 4 waits
     home.inject(line_of(lines["D"]), "hold")
     ctl.ref.plan_write(lines["D"])
     ctl.ref.plan_read(lines["D"], RESP_SLVERR, "zero")
@@ -771,7 +771,7 @@ async def containment_window_clear(dut):
     check(await ctl.status("CONTAIN_OPEN") == 0, "containment open after the clear")
     await ctl.expect("CONTAIN_LAST", 4)
 
-    # After the clear: a read with no newer strict write, a strict write, a read behind it
+    # Traffic after the clear
     fresh_read = ctl.read_nowait(lines["F"], arid=5)
     await ctl.accepted("ar", ctl.watch.count["ar"] + 1)
     after = ctl.write_nowait(lines["E"], awid=6)
@@ -794,6 +794,53 @@ async def containment_window_clear(dut):
         check(not home.commit_of(line_of(lines[name])), f"failed line {name} was committed")
     check(any(msg["addr"] == line_of(lines["D"]) for msg in home.cancels),
           "the late grant of a window line got no CANCEL")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def containment_clear_with_reads_backed_up(dut):
+    ctl = await open_test(dut, grant_latency=(5, 10), read_latency=(5, 10), comp_latency=(5, 10))
+    home = ctl.home
+    env = ctl.env
+    base = 0x0000_0C80_0000
+    check(await ctl.write_line(base) == RESP_OKAY, "first strict write")
+
+    # Older reads held on R
+    env.axi_read.r_channel.pause = True
+    older = [ctl.read_nowait(base + 0x10000 + index * 0x1000, 16 * LINE_BYTES, arid=1)
+             for index in range(4)]
+    await ctl.accepted("ar", ctl.watch.count["ar"] + 4)
+
+    # Sequence 2 and a read stamped 2
+    failed_addr = base + 0x1000
+    stamped_addr = base + 0x2000
+    home.inject(line_of(failed_addr), "hold_error")
+    ctl.ref.plan_write(failed_addr)
+    failing = ctl.write_nowait(failed_addr, awid=2)
+    await ctl.accepted("aw", ctl.watch.count["aw"] + 1)
+    ctl.ref.plan_read(stamped_addr, RESP_SLVERR, "zero")
+    stamped = ctl.read_nowait(stamped_addr, arid=2)
+    await ctl.accepted("ar", ctl.watch.count["ar"] + 1)
+    await ctl.cycles(20)
+    home.release()
+    check(await ctl.wait_resp(failing) == RESP_SLVERR, "failing strict write")
+    check(await ctl.status("CONTAIN_OPEN") == 1, "containment not open")
+    check(not stamped.is_set(), "a read completed while R was held")
+
+    # Clear with the read waiting
+    await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    await ctl.expect("CONTAIN_FIRST", 2)
+    await ctl.expect("CONTAIN_LAST", 2)
+    after_read = ctl.read_nowait(base + 0x3000, arid=3)
+    await ctl.accepted("ar", ctl.watch.count["ar"] + 1)
+    after_write = ctl.write_nowait(base + 0x4000, awid=3)
+    check(await ctl.wait_resp(after_write) == RESP_OKAY, "strict write after the clear")
+    env.axi_read.r_channel.pause = False
+    for event in older:
+        check(await ctl.wait_resp(event) == RESP_OKAY, "read older than the window")
+    check(await ctl.wait_resp(stamped) == RESP_SLVERR, "read stamped in the window, held at the clear")
+    check(await ctl.wait_resp(after_read) == RESP_OKAY, "read accepted after the clear")
+    check(not home.commit_of(line_of(failed_addr)), "the failed line was committed")
     await ctl.finish()
 
 
@@ -865,7 +912,7 @@ async def failure_then_same_line(dut):
     home = ctl.home
     await ctl.write_reg("TIMEOUT", 31)
 
-    # The follower is relaxed, so it runs while the window is open
+    # A relaxed follower runs while the window is open, so no clear is needed first.
     for index, action in enumerate(("error", "retry_fail", "hold")):
         addr = 0x0000_0F00_0000 + index * 0x1000
         line = line_of(addr)
@@ -896,7 +943,7 @@ async def quiesce_case(dut, by_register, write_count):
     env = ctl.env
     dut.quiesce_req.value = 0
 
-    # Writes whose W beats are held back, and reads behind them
+    # AW accepted, W held
     env.axi_write.w_channel.pause = True
     env.axi_write.w_channel.queue_occupancy_limit = -1
     writes = [ctl.write_nowait(0x0000_1000_0000 + index * 0x400, ctl.data(4 * LINE_BYTES),
@@ -910,7 +957,7 @@ async def quiesce_case(dut, by_register, write_count):
     if write_count <= 2:
         check(taken == write_count, f"{taken} of {write_count} AWs accepted with W held")
 
-    # Request quiesce, then release W
+    # Request quiesce
     if by_register:
         await ctl.write_reg("CTRL", HDR["CTRL_QUIESCE_MASK"])
     else:
@@ -941,7 +988,7 @@ async def quiesce_case(dut, by_register, write_count):
     await ctl.cycles(5)
     env.axi_write.w_channel.pause = False
 
-    # A new AR is presented and must wait, like any AW not yet taken
+    # Drain with new AR waiting
     late_read = ctl.read_nowait(0x0000_1100_0040, arid=7)
     await ctl.until(lambda: int(dut.quiesce_ack.value), 3_000, "quiesce_ack")
     check(ctl.watch.count["w"] - w_before == 4 * taken,
@@ -997,7 +1044,7 @@ async def reset_under_traffic(dut):
     env = ctl.env
     watch = ctl.watch
 
-    # Registers and the log away from their reset values
+    # Registers away from reset
     await ctl.write_reg("SCRATCH", 0xDEADBEEF)
     await ctl.write_reg("IRQ_ENABLE", 0x1F)
     await ctl.write_reg("TIMEOUT", 0x123)
@@ -1021,7 +1068,7 @@ async def reset_under_traffic(dut):
     check(not idle, f"no traffic on {idle} before reset")
     check(not env.axi_write.idle() and not env.axi_read.idle(), "traffic drained before reset")
 
-    # Assert reset between edges, and sample outputs at once and on every edge
+    # Reset between clock edges
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     await Timer(100, unit="ps")
@@ -1032,7 +1079,7 @@ async def reset_under_traffic(dut):
         quiet_outputs(dut, "in reset")
     await FallingEdge(dut.clk)
 
-    # Fresh checker; the home resets itself while rst_n is low
+    # Fresh checker
     env.ref = FaultRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
     env.home.ref = env.ref
     dut.rst_n.value = 1
@@ -1080,7 +1127,7 @@ async def reset_under_traffic(dut):
     check(await ctl.wait_resp(first_write) == RESP_OKAY, "write in the first cycle after reset")
     check(await ctl.wait_resp(first_read) == RESP_OKAY, "read in the first cycle after reset")
 
-    # Every register back at its reset value
+    # Reset values
     await ctl.until(lambda: int(dut.bridge_link_active.value), 20, "link active after reset")
     for name in ("CTRL", "ERR_STATUS", "IRQ_ENABLE", "TIMEOUT", "RETRY_LIMIT", "ERR_LOG_COUNT",
                  "ERR_LOG_INFO", "ERR_LOG_ADDR_LO", "ERR_LOG_ADDR_HI", "SCRATCH"):

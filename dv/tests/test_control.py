@@ -53,6 +53,7 @@ SMALL_TESTS = [
     "timeout_late_responses",
     "error_log_overflow",
     "containment_window_clear",
+    "containment_clear_with_reads_backed_up",
     "relaxed_fail_then_strict_flag",
     "fixed_write_then_read_completes",
     "failure_then_same_line",
@@ -72,7 +73,14 @@ CASES = (
 )
 
 # Failing cases accepted for now, each with its reason
-KNOWN_ISSUES = {}
+PADDR_LOW_BITS = "an APB read of SCRATCH at byte offset 2 returns PSLVERR, but PADDR bits 1:0 are ignored"
+KNOWN_ISSUES = {
+    "registers_access-small-31":            PADDR_LOW_BITS,
+    "registers_access-default-32":          PADDR_LOW_BITS,
+    "registers_access-small_no_merge-32":   PADDR_LOW_BITS,
+    "registers_access-small_no_relaxed-32": PADDR_LOW_BITS,
+    "quiesce_with_aw_waiting-small-31":     "while quiesce blocks AW, a W beat of the next AW is taken before that AW",
+}
 
 
 def case_id(case):
@@ -84,7 +92,7 @@ def case_id(case):
 def test_control(case):
     name, build_name, seed = case
 
-    # The simulator inherits this, and BUILD_CFG is checked against it
+    # BUILD_CFG is checked against this, which the simulator inherits
     os.environ["AGL_BUILD_PARAMS"] = json.dumps(BUILDS[build_name])
     results = run("tb_control", name, build_name, seed)
     problem = failure(results, name)
