@@ -65,6 +65,7 @@ class HomeConfig:
     snoop_bound: int = 24
     enforce_snoop_bound: bool = False
     starve: set = field(default_factory=set)
+    starve_until: int = 0
     slow_lines: dict = field(default_factory=dict)
     batch_lines: set = field(default_factory=set)
 
@@ -173,7 +174,7 @@ class HomeNode:
         self.merge_en = merge_en
         self.log = log
         self.history = History(seed)
-        self.stats = {"grants": 0, "commits": 0, "reads": 0, "snoops": 0, "retries": 0,
+        self.stats = {"grants": 0, "commits": 0, "reads": 0, "snoops": 0, "retries": 0, "held": 0,
                       "cancels": 0, "snoop_max": 0, "first_commit": None, "last_commit": None}
         self.commit_log = []
         self.commit_watch = {}
@@ -414,6 +415,8 @@ class HomeNode:
             if op in (REQ_GRANT_FULL, REQ_GRANT_PART) and (
                     addr in held or state.snoop is not None or state.reads):
                 # Rule 4: a request waits for this bridge's answer to an open snoop
+                if addr not in held:
+                    self.stats["held"] += 1
                 held.add(addr)
                 kept.append(msg)
                 continue
@@ -618,7 +621,8 @@ class HomeNode:
         # Credit returns, one per lane per cycle
         for lane in INBOUND:
             pulse = 0
-            if self.owed[lane] and lane not in self.cfg.starve:
+            starved = lane in self.cfg.starve and self.now < self.cfg.starve_until
+            if self.owed[lane] and not starved:
                 self.owed[lane] -= 1
                 self.given[lane] += 1
                 pulse = 1

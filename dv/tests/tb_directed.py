@@ -419,6 +419,64 @@ async def test_grant_and_grant_data_same_cycle(dut):
 
 
 # ============================================================================
+# Snoops
+# ============================================================================
+
+@cocotb.test()
+async def test_snoop_same_cycle_as_grant(dut):
+    # SNP arrival to SNP_RSP is at most 16 cycles, and the home sees both a cycle late
+    home = HomeConfig(grant_latency=(5, 30), same_cycle_snoop_rate=1.0, snoop_bound=17,
+                      enforce_snoop_bound=True)
+    env = await start(dut, home=home)
+    region = BASE + 0x1A0 * PAGE
+    # The head keeps its grant, younger strict lines are cancelled and ask again
+    data = env.rng.randbytes(4 * LINE_BYTES)
+    await write_and_check(env, region, data, awid=1)
+    await read_and_compare(env, region, data, arid=2)
+    stats = env.home.stats
+    expect(stats["snoops"] >= 4, f"only {stats['snoops']} snoops were sent")
+    expect(stats["cancels"] >= 1, "no younger line was cancelled by a snoop")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_snoop_rsps_starved(dut):
+    # RSP.S gets no credit for the first 600 cycles, so re-requests overtake CANCELLED
+    home = HomeConfig(grant_latency=(5, 20), snoop_rate=0.5, starve={"rsps"}, starve_until=600)
+    env = await start(dut, home=home)
+    region = BASE + 0x1B0 * PAGE
+    writes = [env.write_nowait(region + index * PAGE, env.rng.randbytes(4 * LINE_BYTES), awid=index % 2)
+              for index in range(6)]
+    for event in writes:
+        await event.wait()
+    stats = env.home.stats
+    expect(stats["held"] >= 1, "no request arrived while its line's snoop was unanswered")
+    expect(stats["cancels"] >= 1, "no snoop cancelled a grant")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_read_behind_strict_under_snoops(dut):
+    home = HomeConfig(grant_latency=(5, 60), snoop_rate=0.3, enforce_snoop_bound=True)
+    env = await start(dut, home=home)
+    region = BASE + 0x1C0 * PAGE
+    for index in range(16):
+        flag = region + index * 2 * LINE_BYTES
+        accepted = len(env.ref.writes)
+        write = env.write_nowait(flag, env.rng.randbytes(LINE_BYTES), awid=1)
+        await env.until(lambda: len(env.ref.writes) > accepted)
+        # Reads of another line must still wait for the strict write
+        other = flag + LINE_BYTES
+        await env.read(other, LINE_BYTES, arid=3)
+        lines = env.ref.writes[accepted].lines
+        expect(lines and lines[0].committed,
+               f"read {index} of another line returned before the strict write committed")
+        await write.wait()
+    expect(env.home.stats["snoops"] > 0, "no snoops were sent")
+    await env.finish()
+
+
+# ============================================================================
 # Registers
 # ============================================================================
 

@@ -66,6 +66,9 @@ DIRECTED = [
     "test_response_order_with_backpressure",
     "test_registers_id_scratch",
     "test_grant_and_grant_data_same_cycle",
+    "test_snoop_same_cycle_as_grant",
+    "test_snoop_rsps_starved",
+    "test_read_behind_strict_under_snoops",
 ]
 
 CASES = (
