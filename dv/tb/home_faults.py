@@ -214,6 +214,7 @@ class FaultHome(HomeNode):
         self.commits = []
         self.cancels = []
         self.errors_sent = []
+        self.snoop_responses = []
         self.crd_returns = 0
         self.error_delay = (2, 6)
 
@@ -296,6 +297,18 @@ class FaultHome(HomeNode):
             kept.append(msg)
         inbox.extend(kept)
         super()._process_reqr()
+
+    # Snoop responses
+    def _process_rsps(self):
+        for msg in self.inbox["rsps"]:
+            self.snoop_responses.append((self.now, msg["stag"], msg["status"]))
+        super()._process_rsps()
+
+    def snoop_line(self, addr):
+        state = self.lines.get(addr)
+        if state is None or state.grant is None or state.grant.state != "granted":
+            self.fail(f"test snoop of line 0x{addr:x}, which holds no grant")
+        self._snoop(addr, state.grant, "test")
 
     # Commits
     def _process_dato(self):

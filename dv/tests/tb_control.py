@@ -288,7 +288,7 @@ async def open_test(dut, config=None, max_cycles=40_000, **home):
 # ============================================================================
 
 @cocotb.test()
-async def registers_access(dut):
+async def test_registers_access(dut):
     ctl = await open_test(dut)
     cfg, params = build_cfg_expected()
 
@@ -408,7 +408,7 @@ async def registers_access(dut):
 # ============================================================================
 
 @cocotb.test()
-async def error_on_write_grant(dut):
+async def test_error_on_write_grant(dut):
     ctl = await open_test(dut)
     await ctl.write_reg("IRQ_ENABLE", 0x1F)
     addr = 0xA5A5_0001_2340
@@ -458,7 +458,7 @@ async def error_on_write_grant(dut):
 
 
 @cocotb.test()
-async def error_on_read(dut):
+async def test_error_on_read(dut):
     ctl = await open_test(dut)
     await ctl.write_reg("IRQ_ENABLE", ERR_BIT["FABRIC"])
     addr = 0x0000_7777_0080
@@ -484,7 +484,7 @@ async def error_on_read(dut):
 
 
 @cocotb.test()
-async def comp_with_error(dut):
+async def test_comp_with_error(dut):
     ctl = await open_test(dut)
     addr = 0x0000_0123_4500
     line = line_of(addr)
@@ -506,7 +506,7 @@ async def comp_with_error(dut):
 
 
 @cocotb.test()
-async def poison_on_read_data(dut):
+async def test_poison_on_read_data(dut):
     ctl = await open_test(dut)
     await ctl.write_reg("IRQ_ENABLE", ERR_BIT["POISON"])
     addr = 0x0000_0055_6600
@@ -525,7 +525,7 @@ async def poison_on_read_data(dut):
 
 
 @cocotb.test()
-async def poison_on_grant_data(dut):
+async def test_poison_on_grant_data(dut):
     ctl = await open_test(dut)
     check(ctl.env.merge_en, "this test needs the merge engine")
     addr = 0x0000_0099_0040
@@ -549,7 +549,7 @@ async def poison_on_grant_data(dut):
 
 
 @cocotb.test()
-async def retry_limit_and_reissue(dut):
+async def test_retry_limit_and_reissue(dut):
     ctl = await open_test(dut, credit_grant_delay=(10, 30))
     await ctl.write_reg("IRQ_ENABLE", ERR_BIT["RETRY_LIMIT"])
     addr = 0x0000_0031_0000
@@ -584,7 +584,7 @@ async def retry_limit_and_reissue(dut):
 
 
 @cocotb.test()
-async def timeout_late_responses(dut):
+async def test_late_response_after_timeout(dut):
     ctl = await open_test(dut, **FAST_HOME)
     await ctl.write_reg("IRQ_ENABLE", ERR_BIT["TIMEOUT"])
     home = ctl.home
@@ -689,7 +689,7 @@ async def timeout_late_responses(dut):
 
 
 @cocotb.test()
-async def error_log_overflow(dut):
+async def test_error_log_overflow(dut):
     ctl = await open_test(dut)
     await ctl.write_reg("IRQ_ENABLE", ERR_BIT["LOG_OVERFLOW"])
     ctl.home.error_delay = (3, 3)
@@ -723,7 +723,7 @@ async def error_log_overflow(dut):
 # ============================================================================
 
 @cocotb.test()
-async def containment_window_clear(dut):
+async def test_contain_clear_with_writes_waiting(dut):
     ctl = await open_test(dut, grant_latency=(5, 10), read_latency=(5, 10), comp_latency=(5, 10))
     home = ctl.home
     lines = {name: 0x0000_0C00_0000 + index * 0x1000 for index, name in enumerate("ABCDEFGH")}
@@ -798,7 +798,7 @@ async def containment_window_clear(dut):
 
 
 @cocotb.test()
-async def containment_clear_with_reads_backed_up(dut):
+async def test_read_after_contain_clear(dut):
     ctl = await open_test(dut, grant_latency=(5, 10), read_latency=(5, 10), comp_latency=(5, 10))
     home = ctl.home
     env = ctl.env
@@ -845,7 +845,98 @@ async def containment_clear_with_reads_backed_up(dut):
 
 
 @cocotb.test()
-async def relaxed_fail_then_strict_flag(dut):
+async def test_contain_retried_line(dut):
+    ctl = await open_test(dut, grant_latency=(5, 10), read_latency=(5, 10), comp_latency=(5, 10),
+                          credit_grant_delay=(400, 400))
+    home = ctl.home
+    failed_addr = 0x0000_0B00_0000
+    retried_addr = 0x0000_0B00_1000
+    retried_line = line_of(retried_addr)
+
+    # Sequence 2 is retried and waits for its credit grant when sequence 1 fails
+    home.inject(line_of(failed_addr), "hold_error")
+    home.inject(retried_line, "retry")
+    ctl.ref.plan_write(failed_addr)
+    ctl.ref.plan_write(retried_addr)
+    failing = ctl.write_nowait(failed_addr, awid=1)
+    retried = ctl.write_nowait(retried_addr, awid=2)
+    await ctl.until(lambda: home.stats["retries"] == 1, 200, "RETRY of sequence 2")
+    await ctl.cycles(20)
+    home.release()
+    check(await ctl.wait_resp(failing) == RESP_SLVERR, "failing strict write")
+    check(await ctl.wait_resp(retried, 1_000) == RESP_SLVERR, "retried line in the window")
+    await ctl.cycles(100)
+
+    # The credit grant is either returned unused, or used by a reissue whose grant is cancelled
+    requests = [request for request in home.requests if request[3] == retried_line]
+    cancels = [msg for msg in home.cancels if msg["addr"] == retried_line]
+    returned = [request[4] for request in requests] == [0] and home.crd_returns == 1 and not cancels
+    reissued = ([request[4] for request in requests] == [0, 1] and home.crd_returns == 0
+                and len(cancels) == 1)
+    check(returned or reissued, f"contained retried line: requests {requests}, "
+                                f"{home.crd_returns} CRD_RETURN, {len(cancels)} CANCEL")
+    ctl.env.log.info("contained retried line %s", "returned its credit grant" if returned
+                     else "reissued and cancelled its grant")
+    check(not home.commit_of(retried_line), "the contained line was committed")
+
+    # Its record has ended, so the line takes a new write
+    await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    if returned:
+        ctl.ref.drop(retried_line, "containment", ctl.env.cycle)
+    check(await ctl.write_line(retried_addr, awid=2) == RESP_OKAY, "same-line write after the clear")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def test_snoop_meets_queued_cancel(dut):
+    ctl = await open_test(dut, grant_latency=(5, 10), read_latency=(5, 10), comp_latency=(5, 10),
+                          rx_depth=2)
+    home = ctl.home
+    failed_addr = 0x0000_0B80_0000
+    granted_addr = 0x0000_0B80_1000
+    granted_line = line_of(granted_addr)
+
+    # The two requests spend both REQ.W credits, and none come back
+    home.cfg.starve.add("reqw")
+    home.inject(line_of(failed_addr), "hold_error")
+    ctl.ref.plan_write(failed_addr)
+    ctl.ref.plan_write(granted_addr)
+    failing = ctl.write_nowait(failed_addr, awid=1)
+    granted = ctl.write_nowait(granted_addr, awid=2)
+    await ctl.until(lambda: ctl.granted(granted_line), 300, "grant of sequence 2")
+
+    # Containment fails the granted line, whose CANCEL cannot leave
+    home.release()
+    check(await ctl.wait_resp(failing) == RESP_SLVERR, "failing strict write")
+    check(await ctl.wait_resp(granted) == RESP_SLVERR, "granted strict write in the window")
+    await ctl.cycles(20)
+    check(not home.cancels, "a CANCEL left without a REQ.W credit")
+
+    # Snoop, then return the credits
+    home.snoop_line(granted_line)
+    await ctl.until(lambda: home.snoop_responses, 40, "answer to the snoop")
+    status = home.snoop_responses[0][2]
+    await ctl.cycles(20)
+    home.cfg.starve.discard("reqw")
+    await ctl.cycles(60)
+    cancels = [msg for msg in home.cancels if msg["addr"] == granted_line]
+
+    # A queued CANCEL is dropped for CANCELLED, a presented one leaves after RELEASED
+    if status == 1:
+        check(not cancels, "CANCEL sent after CANCELLED, so the grant was released twice")
+    else:
+        check(len(cancels) == 1, f"RELEASED with {len(cancels)} CANCEL messages afterwards")
+    ctl.env.log.info("snoop answer %s", "CANCELLED" if status else "RELEASED with CANCEL")
+    check(not home.commit_of(granted_line), "the contained line was committed")
+    await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    if status == 1:
+        ctl.ref.drop(granted_line, "CANCELLED", ctl.env.cycle)
+    check(await ctl.write_line(granted_addr, awid=2) == RESP_OKAY, "same-line write afterwards")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def test_relaxed_fail_then_strict_flag(dut):
     ctl = await open_test(dut, grant_latency=(5, 10), read_latency=(5, 10), comp_latency=(5, 10))
     home = ctl.home
     data_addr = 0x0000_0D00_0000
@@ -883,7 +974,7 @@ async def relaxed_fail_then_strict_flag(dut):
 # ============================================================================
 
 @cocotb.test()
-async def fixed_write_then_read_completes(dut):
+async def test_rejected_bursts_then_read(dut):
     ctl = await open_test(dut)
     addr = 0x0000_0E00_0000
     line = line_of(addr)
@@ -906,7 +997,7 @@ async def fixed_write_then_read_completes(dut):
 
 
 @cocotb.test()
-async def failure_then_same_line(dut):
+async def test_error_then_same_line_write(dut):
     ctl = await open_test(dut, **FAST_HOME)
     check(ctl.env.relaxed_en, "this test needs relaxed ordering")
     home = ctl.home
@@ -1020,17 +1111,17 @@ async def quiesce_case(dut, by_register, write_count):
 
 
 @cocotb.test()
-async def quiesce_by_pin(dut):
+async def test_quiesce_by_pin(dut):
     await quiesce_case(dut, by_register=False, write_count=2)
 
 
 @cocotb.test()
-async def quiesce_by_register(dut):
+async def test_quiesce_by_register(dut):
     await quiesce_case(dut, by_register=True, write_count=2)
 
 
 @cocotb.test()
-async def quiesce_with_aw_waiting(dut):
+async def test_quiesce_with_aw_waiting(dut):
     await quiesce_case(dut, by_register=False, write_count=6)
 
 
@@ -1039,7 +1130,7 @@ async def quiesce_with_aw_waiting(dut):
 # ============================================================================
 
 @cocotb.test()
-async def reset_under_traffic(dut):
+async def test_reset_under_traffic(dut):
     ctl = await open_test(dut, snoop_rate=0.05, grant_latency=(10, 40), read_latency=(10, 40))
     env = ctl.env
     watch = ctl.watch

@@ -2,7 +2,6 @@
 # test_control.py : pytest runner for the control and error tests
 # ============================================================================
 
-import functools
 import json
 import os
 import sys
@@ -19,23 +18,17 @@ from test_top import BUILDS, failure, run  # noqa: E402
 # Build reuse
 # ============================================================================
 # test_top.build skips runner.build() when the binary is current, which leaves
-# the runner without its source lists, so runner.test() stops. The lists are
-# filled here with the testbench top, which tells the runner the language.
-
-_build = test_top.build
+# the runner without its source lists, so runner.test() stops. The cached
+# runner is completed here with the testbench top before run() fetches it.
 
 
-@functools.lru_cache(maxsize=None)
-def build_for_run(name):
-    runner = _build(name)
+def prepare(build_name):
+    runner = test_top.build(build_name)
     if not hasattr(runner, "_vhdl_sources"):
         runner._set_verilog_sources([test_top.TB_DIR / "agl_iocb_tb.sv"])
         runner._set_vhdl_sources([])
         runner._set_sources([])
-    return runner
 
-
-test_top.build = build_for_run
 
 # ============================================================================
 # Tests
@@ -43,43 +36,45 @@ test_top.build = build_for_run
 # Each entry is (test name, build, seed).
 
 SMALL_TESTS = [
-    "registers_access",
-    "error_on_write_grant",
-    "error_on_read",
-    "comp_with_error",
-    "poison_on_read_data",
-    "poison_on_grant_data",
-    "retry_limit_and_reissue",
-    "timeout_late_responses",
-    "error_log_overflow",
-    "containment_window_clear",
-    "containment_clear_with_reads_backed_up",
-    "relaxed_fail_then_strict_flag",
-    "fixed_write_then_read_completes",
-    "failure_then_same_line",
-    "quiesce_by_pin",
-    "quiesce_by_register",
-    "quiesce_with_aw_waiting",
-    "reset_under_traffic",
+    "test_registers_access",
+    "test_error_on_write_grant",
+    "test_error_on_read",
+    "test_comp_with_error",
+    "test_poison_on_read_data",
+    "test_poison_on_grant_data",
+    "test_retry_limit_and_reissue",
+    "test_late_response_after_timeout",
+    "test_error_log_overflow",
+    "test_contain_clear_with_writes_waiting",
+    "test_read_after_contain_clear",
+    "test_contain_retried_line",
+    "test_snoop_meets_queued_cancel",
+    "test_relaxed_fail_then_strict_flag",
+    "test_rejected_bursts_then_read",
+    "test_error_then_same_line_write",
+    "test_quiesce_by_pin",
+    "test_quiesce_by_register",
+    "test_quiesce_with_aw_waiting",
+    "test_reset_under_traffic",
 ]
 
 CASES = (
     [(name, "small", 31) for name in SMALL_TESTS]
-    + [("registers_access", build_name, 32)
+    + [("test_registers_access", build_name, 32)
        for build_name in ("default", "small_no_merge", "small_no_relaxed")]
-    + [("error_on_write_grant", "small_no_relaxed", 33),
-       ("retry_limit_and_reissue", "small_no_merge", 34),
-       ("reset_under_traffic", "default", 35)]
+    + [("test_error_on_write_grant", "small_no_relaxed", 33),
+       ("test_retry_limit_and_reissue", "small_no_merge", 34),
+       ("test_reset_under_traffic", "default", 35)]
 )
 
 # Failing cases accepted for now, each with its reason
 PADDR_LOW_BITS = "an APB read of SCRATCH at byte offset 2 returns PSLVERR, but PADDR bits 1:0 are ignored"
 KNOWN_ISSUES = {
-    "registers_access-small-31":            PADDR_LOW_BITS,
-    "registers_access-default-32":          PADDR_LOW_BITS,
-    "registers_access-small_no_merge-32":   PADDR_LOW_BITS,
-    "registers_access-small_no_relaxed-32": PADDR_LOW_BITS,
-    "quiesce_with_aw_waiting-small-31":     "while quiesce blocks AW, a W beat of the next AW is taken before that AW",
+    "test_registers_access-small-31":            PADDR_LOW_BITS,
+    "test_registers_access-default-32":          PADDR_LOW_BITS,
+    "test_registers_access-small_no_merge-32":   PADDR_LOW_BITS,
+    "test_registers_access-small_no_relaxed-32": PADDR_LOW_BITS,
+    "test_quiesce_with_aw_waiting-small-31":     "while quiesce blocks AW, a W beat of the next AW is taken before that AW",
 }
 
 
@@ -94,6 +89,7 @@ def test_control(case):
 
     # BUILD_CFG is checked against this, which the simulator inherits
     os.environ["AGL_BUILD_PARAMS"] = json.dumps(BUILDS[build_name])
+    prepare(build_name)
     results = run("tb_control", name, build_name, seed)
     problem = failure(results, name)
     if problem is None:
