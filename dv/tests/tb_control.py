@@ -599,14 +599,15 @@ async def test_late_response_after_timeout(dut):
     home.release()
     check(await ctl.wait_resp(pending) == RESP_OKAY, "held write after release")
 
-    # Held grant at two prescales
-    for prescale in (31, 63):
+    # The partial line gets GRANT_DATA late in merge builds, and a plain GRANT otherwise
+    for prescale, partial in ((31, False), (63, True)):
         await ctl.write_reg("TIMEOUT", prescale)
         addr += 0x1000
         line = line_of(addr)
+        start_addr = addr + 8 if partial else addr
         home.inject(line, "hold")
-        ctl.ref.plan_write(addr, RESP_SLVERR, commit=False)
-        pending = ctl.write_nowait(addr, awid=0x61)
+        ctl.ref.plan_write(start_addr, RESP_SLVERR, commit=False)
+        pending = ctl.write_nowait(start_addr, ctl.data(24 if partial else LINE_BYTES), awid=0x61)
         await ctl.until(lambda: home.request_cycle(line) is not None, 200, "grant request")
         start = ctl.watch.cycle
         await ctl.until(pending.is_set, 10 * (prescale + 1), "timeout of a held grant")

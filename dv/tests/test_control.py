@@ -64,6 +64,7 @@ CASES = (
        for build_name in ("default", "small_no_merge", "small_no_relaxed")]
     + [("test_error_on_write_grant", "small_no_relaxed", 33),
        ("test_retry_limit_and_reissue", "small_no_merge", 34),
+       ("test_late_response_after_timeout", "small_no_merge", 36),
        ("test_reset_under_traffic", "default", 35)]
 )
 
