@@ -198,8 +198,9 @@ class FaultHome(HomeNode):
 
     Write actions: error, retry, retry_fail (a RETRY past the limit), hold (grant
     withheld until release), hold_error, poison (GRANT_DATA poisoned),
-    comp_error, hold_comp.
-    Read actions: error, poison, hold (READ_DATA withheld until release).
+    comp_error, hold_comp, hold_comp_error.
+    Read actions: error, hold_error, retry, poison, hold (READ_DATA withheld
+    until release), hold_poison.
     """
 
     def reset(self):
@@ -270,7 +271,7 @@ class FaultHome(HomeNode):
             self.cfg.slow_lines[addr] = HELD
         if action == "poison":
             self.data_actions[tag] = "poison"
-        if action in ("comp_error", "hold_comp"):
+        if action in ("comp_error", "hold_comp", "hold_comp_error"):
             self.comp_actions[tag] = action
         super()._grant_request(msg, state)
         self.cfg.slow_lines.pop(addr, None)
@@ -288,11 +289,15 @@ class FaultHome(HomeNode):
             self.tags[tag] = addr
             self.requests.append((self.now, msg["op"], tag, addr, msg["credited"]))
             action = None if msg["credited"] else self._next(self.read_faults, addr)
-            if action == "error":
+            if action in ("error", "hold_error"):
                 self._consumed("reqr")
-                self._send_error(tag, addr)
+                self._send_error(tag, addr, hold=action == "hold_error")
                 continue
-            if action in ("poison", "hold"):
+            if action == "retry":
+                self._consumed("reqr")
+                self._retry(tag)
+                continue
+            if action in ("poison", "hold", "hold_poison"):
                 self.data_actions[tag] = action
             kept.append(msg)
         inbox.extend(kept)
@@ -324,17 +329,17 @@ class FaultHome(HomeNode):
         if lane == "dati":
             _, op, tag, poison, data = msg
             action = self.data_actions.pop(tag, None)
-            if action == "poison" and op in (DATI_READ_DATA, DATI_GRANT_DATA):
+            if action in ("poison", "hold_poison") and op in (DATI_READ_DATA, DATI_GRANT_DATA):
                 msg = ("dati", op, tag, 1, data)
-            elif action == "hold":
+            if action in ("hold", "hold_poison"):
                 self.held.append((lane, msg, on_send))
                 return
         elif lane == "rspc":
             _, status, tag = msg
             action = self.comp_actions.pop(("comp", tag), None)
-            if action == "comp_error":
+            if action in ("comp_error", "hold_comp_error"):
                 msg = ("rspc", 1, tag)
-            elif action == "hold_comp":
+            if action in ("hold_comp", "hold_comp_error"):
                 self.held.append((lane, msg, on_send))
                 return
         super().post(lane, delay, msg, on_send)

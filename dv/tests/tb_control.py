@@ -580,6 +580,27 @@ async def test_retry_limit_and_reissue(dut):
           f"expected a request and one credited reissue, saw {requests}")
     check(ctl.home.crd_returns == 1, "a used credit grant came back as CRD_RETURN")
     await ctl.expect("ERR_STATUS", 0)
+
+    # Reads under the same two limits
+    read_addr = 0x0000_0031_8000
+    read_line = line_of(read_addr)
+    await ctl.write_reg("RETRY_LIMIT", 0)
+    ctl.home.inject(read_line, "retry", read=True)
+    ctl.ref.plan_read(read_addr, RESP_SLVERR, "any")
+    check(await ctl.read_line(read_addr, arid=0x22) == RESP_SLVERR,
+          "R past the retry limit is not SLVERR")
+    await ctl.until(lambda: ctl.home.crd_returns == 2, 200, "CRD_RETURN for the failed read")
+    await ctl.cycles(5)
+    await ctl.expect("ERR_STATUS", ERR_BIT["RETRY_LIMIT"])
+    await ctl.expect_log("RETRY_LIMIT", 0x22, ctl.home.tag_of(read_line, read=True), read_addr)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "a failed read opened containment")
+    await ctl.write_reg("RETRY_LIMIT", 1)
+    before = len(ctl.home.requests)
+    ctl.home.inject(read_line, "retry", read=True)
+    check(await ctl.read_line(read_addr, arid=0x22) == RESP_OKAY, "one read RETRY under a limit of one")
+    requests = [request for request in ctl.home.requests[before:] if request[3] == read_line]
+    check([request[4] for request in requests] == [0, 1],
+          f"expected a READ and one credited reissue, saw {requests}")
     await ctl.finish()
 
 
@@ -716,6 +737,52 @@ async def test_error_log_overflow(dut):
     await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"])
     await ctl.cycles(3)
     check(ctl.irq() == 0, "irq_o high after LOG_OVERFLOW cleared")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def test_error_log_same_cycle(dut):
+    ctl = await open_test(dut, **FAST_HOME)
+    home = ctl.home
+    comp_addr = 0x0000_0909_0000
+    error_addr = 0x0000_0909_1000
+    poison_addr = 0x0000_0909_2000
+
+    # COMP with error, read ERROR and poisoned READ_DATA leave the home together
+    home.inject(line_of(comp_addr), "hold_comp_error")
+    home.inject(line_of(error_addr), "hold_error", read=True)
+    home.inject(line_of(poison_addr), "hold_poison", read=True)
+    ctl.ref.plan_write(comp_addr, RESP_SLVERR, commit=True)
+    ctl.ref.plan_read(error_addr, RESP_SLVERR, "zero")
+    ctl.ref.plan_read(poison_addr, RESP_SLVERR, "home")
+    write = ctl.write_nowait(comp_addr, awid=1)
+    await ctl.accepted("aw", ctl.watch.count["aw"] + 1)
+    failed_read = ctl.read_nowait(error_addr, arid=2)
+    poisoned_read = ctl.read_nowait(poison_addr, arid=3)
+    await ctl.until(lambda: len(home.held) == 3, 300, "three withheld messages")
+    together = []
+    ctl.watch.checks.append(lambda watch: together.append(watch.cycle) if all(
+        int(getattr(dut, lane).value) for lane in ("rspa_valid", "rspc_valid", "dati_valid"))
+        else None)
+    home.release()
+    check(await ctl.wait_resp(write) == RESP_SLVERR, "write whose COMP has an error")
+    check(await ctl.wait_resp(failed_read) == RESP_SLVERR, "read that got ERROR")
+    check(await ctl.wait_resp(poisoned_read) == RESP_SLVERR, "read that got poison")
+    check(together, "the three messages did not arrive in one cycle")
+
+    # Three entries, in any order
+    await ctl.cycles(5)
+    await ctl.expect("ERR_LOG_COUNT", 3)
+    await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"] | ERR_BIT["POISON"])
+    want = {(ERR_TYPE["FABRIC"], 1, home.commit_of(line_of(comp_addr))[0]["tag"], comp_addr),
+            (ERR_TYPE["FABRIC"], 2, home.tag_of(line_of(error_addr), read=True), error_addr),
+            (ERR_TYPE["POISON"], 3, home.tag_of(line_of(poison_addr), read=True), poison_addr)}
+    seen = set()
+    for _ in range(3):
+        entry = await ctl.pop_log()
+        check(entry["valid"] == 1, "log entry not valid")
+        seen.add((entry["type"], entry["id"], entry["tag"], entry["addr"]))
+    check(seen == want, f"log holds {sorted(seen)}, expected {sorted(want)}")
     await ctl.finish()
 
 
@@ -933,6 +1000,46 @@ async def test_snoop_meets_queued_cancel(dut):
     if status == 1:
         ctl.ref.drop(granted_line, "CANCELLED", ctl.env.cycle)
     check(await ctl.write_line(granted_addr, awid=2) == RESP_OKAY, "same-line write afterwards")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def test_second_contain_window(dut):
+    ctl = await open_test(dut, **FAST_HOME)
+    home = ctl.home
+    base = 0x0000_0CC0_0000
+    clear = HDR["CTRL_CONTAIN_CLEAR_MASK"]
+
+    # First window, sequence 1 only
+    home.inject(line_of(base), "error")
+    ctl.ref.plan_write(base)
+    check(await ctl.write_line(base) == RESP_SLVERR, "sequence 1")
+    await ctl.expect("CONTAIN_FIRST", 1)
+    await ctl.write_reg("CTRL", clear)
+    await ctl.expect("CONTAIN_LAST", 1)
+    check(await ctl.write_line(base + 0x1000) == RESP_OKAY, "sequence 2")
+
+    # Second window from sequence 3, with sequence 4 and a read inside it
+    home.inject(line_of(base + 0x2000), "error")
+    ctl.ref.plan_write(base + 0x2000)
+    check(await ctl.write_line(base + 0x2000) == RESP_SLVERR, "sequence 3")
+    check(await ctl.status("CONTAIN_OPEN") == 1, "second window not open")
+    await ctl.expect("CONTAIN_FIRST", 3)
+    ctl.ref.plan_write(base + 0x3000)
+    check(await ctl.write_line(base + 0x3000) == RESP_SLVERR, "sequence 4 in the second window")
+    ctl.ref.plan_read(base + 0x1000, RESP_SLVERR, "zero")
+    check(await ctl.read_line(base + 0x1000) == RESP_SLVERR, "read stamped 4")
+    await ctl.write_reg("CTRL", clear)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "second window still open")
+    await ctl.expect("CONTAIN_FIRST", 3)
+    await ctl.expect("CONTAIN_LAST", 4)
+
+    # The epoch has toggled twice, and reads and writes proceed
+    check(await ctl.read_line(base + 0x1000) == RESP_OKAY, "read after the second clear")
+    check(await ctl.write_line(base + 0x4000) == RESP_OKAY, "sequence 5")
+    check(await ctl.read_line(base + 0x4000) == RESP_OKAY, "read of sequence 5")
+    for addr in (base, base + 0x2000, base + 0x3000):
+        check(not home.commit_of(line_of(addr)), f"failed line 0x{addr:x} was committed")
     await ctl.finish()
 
 
