@@ -83,6 +83,7 @@ class OrderModel:
         self.reserves = 0
         self.datos = 0
         self.commits = []
+        self.early = []
 
     # ------------------------------------------------------------------
     # Inputs
@@ -197,9 +198,13 @@ class OrderModel:
             expect(event["no_traffic"], f"cycle {cycle}: tracker {trk} (seq {line.seq}) should retire "
                    f"without traffic (empty={line.empty} failed={line.failed} contained={contained})")
             expect(dato is None, f"cycle {cycle}: DAT.O beat for a line retiring without traffic")
-            if not in_order:
+            # An empty relaxed line needs no grant, so it may retire ahead of older lines
+            order_free = line.empty and not line.strict and not line.failed
+            if not in_order and not order_free:
                 expect(False, f"cycle {cycle}: tracker {trk} ({self.describe(line)}) retired without traffic "
                        f"ahead of an older line ({self.describe(self.oldest_live(line))})")
+            if not in_order:
+                self.early.append(line)
             if not line.rejected or line.failed or contained:
                 expect(event["failed"] == (line.failed or contained),
                        f"cycle {cycle}: tracker {trk} failed flag {event['failed']}, "

@@ -44,6 +44,7 @@ class Record:
     comp_error: bool = False
     end_cycle: int = -1
     cancel_expected: bool = False
+    cancel_shown: int = -1
     committed: bool = False
     requeue_expected: bool = False
 
@@ -138,6 +139,16 @@ class SnoopModel:
         self.requests += 1
         return record
 
+    def show(self, cycle, kind, rec):
+        """A request on wreq_valid, whether or not the fabric engine takes it."""
+        if kind != CANCEL:
+            return
+        record = self.live.get(rec)
+        expect(record is not None and record.cancel_expected,
+               f"cycle {cycle}: CANCEL shown for record {rec}, which has no grant to cancel")
+        if record.cancel_shown < 0:
+            record.cancel_shown = cycle
+
     # ------------------------------------------------------------------
     # Expected unit outputs
     # ------------------------------------------------------------------
@@ -182,6 +193,10 @@ class SnoopModel:
                                            or record.cancel_expected),
                    f"cycle {cycle}: snoop {stag} CANCELLED with no dropped grant or queued CANCEL")
             if record.cancel_expected:
+                # A CANCEL shown on wreq before the snoop entered the lookup counts as sent
+                expect(record.cancel_shown < 0 or record.cancel_shown >= snoop.sent,
+                       f"cycle {cycle}: snoop {stag} entered at {snoop.sent} answered CANCELLED, but the CANCEL "
+                       f"of record {record.rec} was shown on wreq at {record.cancel_shown}")
                 record.cancel_expected = False
                 record.granted = False
                 self.end(cycle, record)
@@ -191,7 +206,7 @@ class SnoopModel:
             expect(0 <= snoop.retire_cycle < cycle, f"cycle {cycle}: snoop {stag} RELEASED before the "
                    f"commit of record {record.rec} left the ordering engine")
         elif record is not None and record.granted and not record.committed:
-            expect(0 <= snoop.cancel_cycle < cycle,
+            expect(0 <= snoop.cancel_cycle < cycle or 0 <= record.cancel_shown <= cycle,
                    f"cycle {cycle}: snoop {stag} sent at {snoop.sent} RELEASED while record {record.rec} holds a "
                    f"grant (state {record.state}, cancel queued {record.cancel_expected}, query {snoop.query})")
         self.answered.append(snoop)

@@ -69,6 +69,7 @@ class OrderBench(CycleBench):
 
         self.dato_cycles = []
         self.retired = []
+        self.mask_reads = []
 
     # ------------------------------------------------------------------
     # Stimulus
@@ -285,6 +286,7 @@ class OrderBench(CycleBench):
             self.wbuf_out = self.wbuf[out["wbuf_raddr_o"] % self.trackers]
         if out["wmask_re_o"]:
             self.wmask_out = self.wmask[out["wmask_raddr_o"] % self.trackers]
+            self.mask_reads.append((now, out["wmask_raddr_o"]))
         self.idle = out["idle_o"]
         return out
 
@@ -463,19 +465,56 @@ async def empty_and_rejected_lines(dut):
 
 
 @cocotb.test()
-async def relaxed_empty_in_order(dut):
-    bench = await started(dut, "relaxed_empty_in_order")
+async def relaxed_empty_order_free(dut):
+    bench = await started(dut, "relaxed_empty_order_free")
     bench.auto_grant = False
     bench.credits = 8
+
+    # relaxed lines behind an ungranted head
     bench.write()
-    bench.write(masks=[0], strict=False)
+    bench.write(strict=False, masks=[0])
+    bench.write(strict=False, masks=[0], rejected=True)
+    bench.write(strict=False)
     bench.write(strict=False)
     await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
-    await bench.run(10)
-    lines = sorted(bench.model.live.values(), key=lambda line: line.index)
-    bench.grant(lines[0].trk)
-    bench.grant(lines[2].trk)
+    directed = sorted(bench.model.live.values(), key=lambda line: line.index)
+    head, empty, rejected, failed, granted = directed
+    bench.fail(failed.trk)
+    bench.grant(granted.trk)
+    await bench.run(15)
+    expect(granted.outcome == "committed", "a granted relaxed line did not pass the strict head")
+    expect(failed.outcome == "", "a failed relaxed line retired ahead of the older strict head")
+    expect(bench.model.window is None, "containment opened before the failed relaxed line was the head")
+    early = [line.index for line in (empty, rejected) if line.outcome]
+
+    # head, then the failed line
+    bench.grant(head.trk)
+    await bench.until(lambda: not bench.model.live, what="the head and the failed line")
+    expect(failed.outcome == "failed" and failed.retire_cycle > head.retire_cycle,
+           f"failed relaxed line retired at {failed.retire_cycle}, head at {head.retire_cycle}")
+    expect(empty.outcome == "empty" and rejected.outcome == "empty", "an empty relaxed line did not retire")
+    expect(bench.model.window is not None and bench.model.window.first == head.seq + 1,
+           "window did not open at the committed sequence plus one")
+    bench.clear_now = True
+    await bench.run(4)
+
+    # mixed traffic
+    bench.auto_grant = True
+    bench.grant_delay = (4, 20)
+    for _ in range(30):
+        strict = bench.rng.random() < 0.5
+        lines = bench.rng.randint(1, 3)
+        masks = [bench.rng.choice([FULL_MASK, 0, 0, bench.rng.getrandbits(64) | 4]) for _ in range(lines)]
+        rejected = not strict and bench.rng.random() < 0.2
+        if rejected:
+            lines, masks = 1, [0]
+        bench.write(lines=lines, strict=strict, masks=masks, rejected=rejected)
     await bench.finish()
+    mixed = [line for line in bench.model.lines[len(directed):] if line.empty and not line.strict]
+    passed = [line for line in bench.model.early if line in mixed]
+    write_figure("relaxed_empty_order_free",
+                 f"directed  lines {early} retired ahead of the strict head\n"
+                 f"mixed     {len(passed)} of {len(mixed)} empty relaxed lines retired ahead of an older line")
 
 
 @cocotb.test()
@@ -703,7 +742,33 @@ async def merging_drop_then_fail(dut):
     bench.grant(lines[1].trk)
     bench.clear_now = False
     await bench.run(12)
-    expect(lines[0].outcome == "failed", "a line failed after its merging grant was dropped never retired")
+    expect(lines[0].outcome == "failed", f"a line failed after its merging grant was dropped never retired: "
+           f"{bench.model.describe(lines[0])}")
+    bench.clear_now = True
+    await bench.finish()
+
+
+@cocotb.test()
+async def strict_drop_then_fail(dut):
+    bench = await started(dut, "strict_drop_then_fail")
+    bench.auto_grant = False
+    bench.credits = 8
+    bench.write()
+    bench.write()
+    await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
+    head, younger = sorted(bench.model.live.values(), key=lambda line: line.index)
+    bench.grant(younger.trk)
+    await bench.run(3)
+    bench.query = (younger.trk, "auto")
+    await bench.run(4)
+    expect(bench.query_log[-1][2:] == (0, 0, "drop"), f"strict line behind the head answered {bench.query_log[-1]}")
+    bench.fail(younger.trk)
+    await bench.run(3)
+    bench.grant(head.trk)
+    await bench.run(12)
+    expect(head.outcome == "committed", "the head did not commit")
+    expect(younger.outcome == "failed" and younger.retire_cycle > head.retire_cycle,
+           f"a line failed after its grant was dropped did not retire as head: {bench.model.describe(younger)}")
     bench.clear_now = True
     await bench.finish()
 
@@ -832,3 +897,82 @@ async def random_traffic(dut):
     expect(outcomes.get("committed", 0) > 100, "too few commits to mean anything")
     expect(len(bench.model.windows) >= 2, "fewer than two containment windows exercised")
     expect(actions.get("force", 0) >= 5 and actions.get("drop", 0) >= 5, "too few forces or drops exercised")
+
+
+# ============================================================================
+# Tests without the merge engine
+# ============================================================================
+
+def mask_read_misses(bench, lines):
+    """Committed lines whose tracker was not read from the mask RAM before retiring."""
+    return [line.index for line in lines if line.outcome == "committed"
+            and not any(line.select_cycle <= cycle < line.retire_cycle and address == line.trk
+                        for cycle, address in bench.mask_reads)]
+
+
+@cocotb.test()
+async def partial_masks_directed(dut):
+    bench = await started(dut, "partial_masks_directed")
+    expect(not bench.merge_en, "this test runs on a build without the merge engine")
+    bench.auto_grant = False
+    bench.credits = 8
+
+    # Consecutive masks differ to keep a stale mask RAM output from passing.
+    masks = [0x1, 1 << 63, 0x00FF00FF00FF00FF, FULL_MASK, 0xF0F0, FULL_MASK >> 8, 0x8000000000000001, 0x3C]
+    bench.write(lines=3, masks=masks[0:3])
+    bench.write(strict=False, masks=[masks[3]])
+    bench.write(lines=2, masks=masks[4:6])
+    bench.write(strict=False, masks=[masks[6]])
+    bench.write(masks=[masks[7]])
+    await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
+    first = sorted(bench.model.live.values(), key=lambda line: line.index)
+
+    # relaxed line first
+    relaxed = first[6]
+    bench.grant(relaxed.trk)
+    await bench.run(8)
+    expect(relaxed.outcome == "committed", "a granted relaxed partial line did not pass the strict head")
+
+    # strict lines back to back
+    for line in first:
+        if line is not relaxed:
+            bench.grant(line.trk)
+    await bench.until(lambda: not bench.model.live, what="the first lines")
+
+    # trackers reused, masks inverted
+    bench.auto_grant = True
+    bench.grant_delay = (1, 4)
+    bench.write(lines=4, masks=[~mask & FULL_MASK or 0x2 for mask in masks[0:4]])
+    bench.write(strict=False, lines=4, masks=[~mask & FULL_MASK or 0x2 for mask in masks[4:8]])
+    await bench.finish()
+    misses = mask_read_misses(bench, bench.model.lines)
+    expect(not misses, f"lines {misses} committed without a mask RAM read of their tracker")
+
+
+@cocotb.test()
+async def partial_masks_mixed(dut):
+    bench = await started(dut, "partial_masks_mixed", limit=6000)
+    expect(not bench.merge_en, "this test runs on a build without the merge engine")
+    rng = bench.rng
+    bench.credits = 2
+    bench.credit_block = lambda cycle: (cycle // 13) % 4 == 2
+    bench.grant_delay = (1, 10)
+    for _ in range(500):
+        if len(bench.pending) < 4 and rng.random() < 0.5:
+            lines = rng.randint(1, 3)
+            masks = [rng.choice([FULL_MASK, 0, rng.getrandbits(64) | 1, 1 << rng.randrange(64)])
+                     for _ in range(lines)]
+            bench.write(lines=lines, strict=rng.random() < 0.6, masks=masks)
+        granted = [line for line in bench.model.live.values() if line.granted and line.force_cycle < 0]
+        if granted and rng.random() < 0.1:
+            bench.query = (rng.choice(granted).trk, "auto")
+        await bench.cycle()
+    await bench.finish()
+    partial = [line for line in bench.model.commits if line.mask != FULL_MASK]
+    actions = [entry[4] for entry in bench.query_log]
+    write_figure("partial_masks_mixed", f"commits {len(bench.model.commits)}, partial {len(partial)}, "
+                 f"forced {actions.count('force')}, dropped {actions.count('drop')}")
+    expect(len(partial) >= 50, f"only {len(partial)} partial lines committed")
+    expect(actions.count("force") >= 3 and actions.count("drop") >= 3, "too few forces or drops exercised")
+    misses = mask_read_misses(bench, bench.model.lines)
+    expect(not misses, f"lines {misses} committed without a mask RAM read of their tracker")

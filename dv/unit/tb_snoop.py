@@ -76,6 +76,7 @@ class SnoopBench(CycleBench):
         self.retries = {}
         self.late = []
         self.log = []
+        self.shown = None
 
     async def start(self):
         await super().start(INPUTS)
@@ -326,6 +327,9 @@ class SnoopBench(CycleBench):
                 self.respond(self.rng.randint(*self.comp_delay), "comp", record, status=status)
 
         # unit outputs
+        if out["wreq_valid_o"]:
+            model.show(now, out["wreq_kind_o"], out["wreq_rec_o"])
+            self.shown = (now, out["wreq_kind_o"], out["wreq_rec_o"])
         if out["wreq_valid_o"] and ready:
             record = model.wreq(now, out["wreq_kind_o"], out["wreq_rec_o"], out["wreq_addr_o"],
                                 out["wreq_age_o"], out["wreq_credited_o"])
@@ -649,37 +653,73 @@ async def snoop_meets_retire(dut):
     await bench.finish()
 
 
+async def failed_with_grant(bench, address):
+    """A granted line held out of the commit select and marked failed."""
+    spec = bench.write(address)
+    bench.hold = True
+    await bench.until(lambda: bench.record_of(spec) is not None and bench.record_of(spec).granted
+                      and bench.by_trk[bench.record_of(spec).trk].granted, what="the grant")
+    record = bench.record_of(spec)
+    bench.by_trk[record.trk].failed = True
+    return record
+
+
+def cancels_of(bench, record, since=0):
+    return [entry for entry in bench.log
+            if entry[0] >= since and entry[1] == "wreq" and entry[2] == CANCEL and entry[3] == record.rec]
+
+
 @cocotb.test()
 async def snoop_cancel_queued(dut):
     bench = await started(dut, "snoop_cancel_queued")
-    spec = bench.write(0xC0)
-    bench.hold = True
-    await bench.until(lambda: bench.record_of(spec) is not None and bench.record_of(spec).granted
-                      and bench.by_trk[bench.record_of(spec).trk].granted, what="the grant")
-    record = bench.record_of(spec)
-    bench.by_trk[record.trk].failed = True
-    blocked = {"on": True}
+    blocked = {"on": False}
     bench.wreq_ready = lambda cycle: not blocked["on"]
+
+    # CANCEL shown and held
+    record = await failed_with_grant(bench, 0xC0)
+    blocked["on"] = True
     bench.hold = False
-    await bench.until(lambda: record.cancel_expected, what="the failed retire")
+    await bench.until(lambda: record.cancel_shown >= 0, what="the CANCEL on wreq")
     await bench.run(2)
+    expect(bench.shown is not None and bench.shown == (bench.now - 1, CANCEL, record.rec),
+           f"wreq no longer shows the CANCEL of record {record.rec}: {bench.shown}")
     bench.snoop(0xC0)
     await bench.until(lambda: not bench.model.snoops and not bench.snoop_queue, what="the snoop answer")
-    expect(bench.model.answered[-1].status == CANCELLED, "snoop of a queued CANCEL not answered CANCELLED")
+    answer = bench.model.answered[-1]
+    expect(answer.status == RELEASED,
+           f"snoop of a CANCEL shown on wreq answered {answer.status}, expected RELEASED")
     blocked["on"] = False
     after = bench.write(0xC0)
     await bench.finish()
-    cancels = [entry for entry in bench.log if entry[1] == "wreq" and entry[2] == CANCEL]
-    expect(not cancels, f"the dropped CANCEL was still sent: {cancels}")
+    cancels = cancels_of(bench, record, since=answer.answered)
+    expect(len(cancels) == 1, f"CANCEL of record {record.rec} sent {len(cancels)} times after the RELEASED")
     expect(bench.record_of(after).requests, "the next line to the address never requested")
 
-    # a CANCEL already sent: the snoop finds no grant
-    spec = bench.write(0xC8)
-    bench.hold = True
-    await bench.until(lambda: bench.record_of(spec) is not None and bench.record_of(spec).granted
-                      and bench.by_trk[bench.record_of(spec).trk].granted, what="the grant")
-    record = bench.record_of(spec)
-    bench.by_trk[record.trk].failed = True
+    # CANCEL queued behind a held request
+    record = await failed_with_grant(bench, 0xC4)
+    blocked["on"] = True
+    other = bench.write(0xE4)
+    await bench.until(lambda: bench.shown is not None and bench.record_of(other) is not None
+                      and bench.shown[0] == bench.now - 1 and bench.shown[2] == bench.record_of(other).rec,
+                      what="the blocked request of the other line")
+    queued_at = bench.now
+    bench.hold = False
+    await bench.until(lambda: record.cancel_expected, what="the failed retire")
+    await bench.run(2)
+    expect(record.cancel_shown < 0, f"CANCEL of record {record.rec} shown on wreq at {record.cancel_shown} "
+           f"ahead of the held request, so the queued case was not reached")
+    bench.snoop(0xC4)
+    await bench.until(lambda: not bench.model.snoops and not bench.snoop_queue, what="the snoop answer")
+    answer = bench.model.answered[-1]
+    expect(answer.status == CANCELLED,
+           f"snoop of a CANCEL queued behind another request answered {answer.status}, expected CANCELLED")
+    blocked["on"] = False
+    await bench.finish()
+    expect(not cancels_of(bench, record, since=queued_at), f"the dropped CANCEL of record {record.rec} was sent")
+    expect(bench.record_of(other).requests, "the request held by the fabric engine never left")
+
+    # CANCEL already sent
+    record = await failed_with_grant(bench, 0xC8)
     bench.hold = False
     await bench.until(lambda: record.state == "ended", what="the CANCEL")
     bench.snoop(0xC8)

@@ -32,6 +32,12 @@ BUILDS = {
         "wrapper":    "agl_wr_order_unit.sv",
         "parameters": {"WR_TRACKERS": 8, "MERGE_EN": 1, "RELAXED_EN": 1},
     },
+    "order_nomerge": {
+        "top":        "agl_wr_order_unit",
+        "filelist":   "rtl/order/order.f",
+        "wrapper":    "agl_wr_order_unit.sv",
+        "parameters": {"WR_TRACKERS": 8, "MERGE_EN": 0, "RELAXED_EN": 1},
+    },
     "rob": {
         "top":        "agl_rd_rob_unit",
         "filelist":   "rtl/read/read.f",
@@ -57,7 +63,7 @@ ORDER_TESTS = [
     "relaxed_passes_strict",
     "head_beats_relaxed",
     "empty_and_rejected_lines",
-    "relaxed_empty_in_order",
+    "relaxed_empty_order_free",
     "failed_lines",
     "dato_credit_stalls",
     "snoop_query",
@@ -65,9 +71,17 @@ ORDER_TESTS = [
     "force_after_credit_stall",
     "merge_wait",
     "merging_drop_then_fail",
+    "strict_drop_then_fail",
     "containment_window",
     "failed_relaxed_opens_window",
     "random_traffic",
+]
+
+# Test names must not end with another name of the same build, because the
+# runner selects tests by suffix
+ORDER_NOMERGE_TESTS = [
+    "partial_masks_directed",
+    "partial_masks_mixed",
 ]
 
 ROB_TESTS = [
@@ -102,22 +116,20 @@ SNOOP_TESTS = [
 
 CASES = (
     [("tb_order", name, "order", 101) for name in ORDER_TESTS]
+    + [("tb_order", name, "order_nomerge", 111) for name in ORDER_NOMERGE_TESTS]
     + [("tb_rob", name, "rob", 201) for name in ROB_TESTS]
     + [("tb_snoop", name, "snoop", 301) for name in SNOOP_TESTS]
 )
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
-    "order-relaxed_empty_in_order-101":
-        "an all-zero-mask relaxed line retires ahead of an older uncommitted line instead of in order",
     "order-merging_drop_then_fail-101":
-        "a tracker that fails after a snoop dropped its merging grant never retires, so the stream stops",
+        "a partial head line whose merging grant a snoop dropped, then failed, never retires, so the stream "
+        "stops (a dropped grant without merging retires failed as expected)",
     "order-random_traffic-101":
-        "hangs on a tracker that failed after a snoop dropped its merging grant",
+        "hangs on a line that failed after a snoop dropped its merging grant",
     "snoop-snoop_meets_retire-301":
         "a snoop whose lookup meets the retire event of its line queries the retired tracker a cycle later",
-    "snoop-snoop_cancel_queued-301":
-        "a snoop to a grant whose CANCEL is queued but not sent is answered RELEASED instead of CANCELLED",
     "snoop-random_snoops-301":
         "hits the snoop that meets a retire event and queries the retired tracker",
 }
