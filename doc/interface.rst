@@ -689,8 +689,11 @@ The TIMEOUT register sets a prescaler that gives one tick every TIMEOUT plus
 one cycles, and zero disables timeouts. A request waiting for its answer, a
 commit waiting for ``COMP`` and a read waiting for its data each count ticks
 in a 2-bit age. Such a wait times out on the fourth tick, so between three and
-four tick periods after it started. A request that was retried and waits for
-a credit grant does not age.
+four tick periods after it started. A retried request keeps ageing while it
+waits for its credit grant. When it times out, its record or read tracker is
+kept until the reissue arrives, spends the reissue on a credited request and
+discards the answer (a ``GRANT`` is returned with ``CANCEL``), so a credit
+grant is never lost.
 
 A timed-out write record drops its links to its tracker and B slot and
 becomes an orphan. A late ``GRANT`` is returned with ``CANCEL``, late data is
