@@ -79,3 +79,11 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# ============================================================================
+# Mutants
+# ============================================================================
+# The table is drawn once by dv/mutants/draw.py; this runs its rows
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs 3
