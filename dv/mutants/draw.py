@@ -125,7 +125,9 @@ def fault(text):
 def main():
     if TABLE.exists():
         sys.exit(f"{TABLE.relative_to(ROOT)} exists; later draws only append rows by hand")
-    out = ["id\tunit\tclass\tfile\tline\toperator\told\tnew\tcatching_test\tresult"]
+    out = ["# Deliberate test bugs. Each row is applied only to a copy of the RTL "
+           "under build/mutants, never to the product.",
+           "id\tunit\tclass\tfile\tline\toperator\told\tnew\tcatching_test\tresult"]
     ident = 0
     for unit, (control, data) in QUOTA.items():
         rows = candidates(unit)

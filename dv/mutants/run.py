@@ -39,12 +39,14 @@ UNIT_TESTS = {
 
 def read_table():
     lines = TABLE.read_text().splitlines()
+    notes = [line for line in lines if line.startswith("#")]
+    lines = [line for line in lines if not line.startswith("#")]
     header = lines[0].split("\t")
-    return header, [dict(zip(header, line.split("\t"))) for line in lines[1:]]
+    return notes, header, [dict(zip(header, line.split("\t"))) for line in lines[1:]]
 
 
-def write_table(header, rows):
-    out = ["\t".join(header)] + ["\t".join(row[key] for key in header) for row in rows]
+def write_table(notes, header, rows):
+    out = notes + ["\t".join(header)] + ["\t".join(row[key] for key in header) for row in rows]
     TABLE.write_text("\n".join(out) + "\n")
 
 
@@ -95,7 +97,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
-    header, rows = read_table()
+    notes, header, rows = read_table()
     chosen = [row for row in rows if not args.ids or row["id"] in args.ids]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for ident, result, test in pool.map(run_one, chosen):
@@ -104,7 +106,7 @@ def main():
                     row["result"] = result
                     row["catching_test"] = test
             print(f"{ident}: {result} {test}", flush=True)
-    write_table(header, rows)
+    write_table(notes, header, rows)
     survivors = [row["id"] for row in rows if row["result"] == "survived"]
     print(f"{len(survivors)} survivors: {' '.join(survivors)}")
 
