@@ -25,15 +25,18 @@ WORK = ROOT / "build" / "mutants"
 # Tests per unit, cheapest first
 # ============================================================================
 
+TOP_SMALL = "dv/tests/test_top.py -k 'small-4 or random_mixed-small-12'"
+CONTROL = "dv/tests/test_control.py -k 'small-31'"
+
 UNIT_TESTS = {
-    "order":  ["dv/unit/test_units.py -k order", "dv/tests/test_top.py -k 'default and not perf'"],
-    "snoop":  ["dv/unit/test_units.py -k snoop", "dv/tests/test_top.py -k 'default and not perf'"],
-    "read":   ["dv/unit/test_units.py -k rob", "dv/tests/test_top.py -k 'default and not perf'"],
-    "front":  ["dv/tests/test_top.py -k 'default and not perf'"],
-    "fabric": ["dv/tests/test_top.py -k 'default and not perf'"],
-    "merge":  ["dv/tests/test_top.py -k 'default and not perf'"],
-    "buffer": ["dv/tests/test_top.py -k 'default and not perf'"],
-    "csr":    ["dv/tests/test_top.py -k 'default and not perf'"],
+    "order":  ["dv/unit/test_units.py -k order", TOP_SMALL],
+    "snoop":  ["dv/unit/test_units.py -k snoop", TOP_SMALL],
+    "read":   ["dv/unit/test_units.py -k rob", TOP_SMALL],
+    "front":  [TOP_SMALL],
+    "fabric": [TOP_SMALL, CONTROL],
+    "merge":  [TOP_SMALL],
+    "buffer": [TOP_SMALL],
+    "csr":    [CONTROL],
 }
 
 
@@ -69,8 +72,10 @@ def run_one(row):
     copy = WORK / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
-    for folder in ("rtl", "dv", "sw"):
-        shutil.copytree(ROOT / folder, copy / folder)
+    # The committed tree, so that work in progress never leaks into a run
+    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "sw"], cwd=ROOT,
+                             capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", str(copy)], input=archive.stdout, check=True)
     if not apply(row, copy):
         return row["id"], "line gone", ""
     env = {"AGL_ROOT": str(copy), "PATH": str(Path(sys.executable).parent) + ":/usr/local/bin:/usr/bin:/bin"}
