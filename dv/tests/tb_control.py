@@ -966,6 +966,7 @@ async def test_snoop_meets_queued_cancel(dut):
 
     # The two requests spend both REQ.W credits, and none come back
     home.cfg.starve.add("reqw")
+    home.cfg.starve_until = 1 << 40
     home.inject(line_of(failed_addr), "hold_error")
     ctl.ref.plan_write(failed_addr)
     ctl.ref.plan_write(granted_addr)
@@ -986,6 +987,7 @@ async def test_snoop_meets_queued_cancel(dut):
     status = home.snoop_responses[0][2]
     await ctl.cycles(20)
     home.cfg.starve.discard("reqw")
+    home.cfg.starve_until = 0
     await ctl.cycles(60)
     cancels = [msg for msg in home.cancels if msg["addr"] == granted_line]
 
