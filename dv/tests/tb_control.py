@@ -486,6 +486,7 @@ async def test_error_on_read(dut):
 @cocotb.test()
 async def test_comp_with_error(dut):
     ctl = await open_test(dut)
+    await ctl.write_reg("IRQ_ENABLE", ERR_BIT["FABRIC"])
     addr = 0x0000_0123_4500
     line = line_of(addr)
 
@@ -494,6 +495,7 @@ async def test_comp_with_error(dut):
     check(await ctl.write_line(addr, awid=0x41) == RESP_SLVERR, "B after COMP error is not SLVERR")
     check(len(ctl.home.commit_of(line)) == 1, "the line was not committed exactly once")
     await ctl.cycles(5)
+    check(ctl.irq() == 1, "irq_o low after COMP with error")
     await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"])
     await ctl.expect("ERR_LOG_COUNT", 1)
     await ctl.expect_log("FABRIC", 0x41, ctl.home.commit_of(line)[0]["tag"], addr)
@@ -528,6 +530,7 @@ async def test_poison_on_read_data(dut):
 async def test_poison_on_grant_data(dut):
     ctl = await open_test(dut)
     check(ctl.env.merge_en, "this test needs the merge engine")
+    await ctl.write_reg("IRQ_ENABLE", ERR_BIT["POISON"])
     addr = 0x0000_0099_0040
     line = line_of(addr)
 
@@ -541,6 +544,7 @@ async def test_poison_on_grant_data(dut):
     check(commits[0]["poison"] == 1, "the merged line was committed without poison")
     check(commits[0]["mask"] == (1 << LINE_BYTES) - 1, "the merged line was not committed whole")
     await ctl.cycles(5)
+    check(ctl.irq() == 1, "irq_o low after poisoned GRANT_DATA")
     await ctl.expect("ERR_STATUS", ERR_BIT["POISON"])
     await ctl.expect_log("POISON", 0x12, commits[0]["tag"], addr)
     check(await ctl.status("CONTAIN_OPEN") == 0, "a committed poisoned line opened containment")
