@@ -1351,6 +1351,46 @@ async def test_reset_under_traffic(dut):
     await ctl.finish()
 
 
+@cocotb.test()
+async def test_reset_clears_contain_and_quiesce(dut):
+    ctl = await open_test(dut, **FAST_HOME)
+    env = ctl.env
+    addr = 0x0000_2800_0000
+
+    # Open window, log entry and quiesce before reset
+    ctl.home.inject(line_of(addr), "error")
+    ctl.ref.plan_write(addr)
+    check(await ctl.write_line(addr) == RESP_SLVERR, "failing strict write")
+    check(await ctl.status("CONTAIN_OPEN") == 1, "containment not open")
+    await ctl.write_reg("CTRL", HDR["CTRL_QUIESCE_MASK"])
+    await ctl.until(lambda: int(dut.quiesce_ack.value), 100, "quiesce_ack")
+
+    # Reset while idle
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        quiet_outputs(dut, "in reset")
+    await FallingEdge(dut.clk)
+    env.ref = FaultRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
+    env.home.ref = env.ref
+    dut.rst_n.value = 1
+    await ctl.until(lambda: int(dut.bridge_link_active.value), 20, "link active after reset")
+    await ctl.cycles(20)
+
+    # Nothing survives, and sequence 1 after reset is outside any window
+    await ctl.expect("CTRL", 0)
+    await ctl.expect("STATUS", STATUS_IDLE)
+    await ctl.expect("CONTAIN_FIRST", 0)
+    await ctl.expect("ERR_LOG_COUNT", 0)
+    await ctl.expect("ERR_STATUS", 0)
+    check(int(dut.quiesce_ack.value) == 0, "quiesce_ack set after reset")
+    check(await ctl.write_line(addr, awid=1) == RESP_OKAY, "strict write 1 after reset")
+    check(await ctl.read_line(addr, arid=1) == RESP_OKAY, "read after reset")
+    await ctl.finish()
+
+
 def quiet_outputs(dut, when):
     loud = [name for name in RESET_QUIET if int(getattr(dut, name).value) != 0]
     if loud:

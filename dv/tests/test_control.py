@@ -58,6 +58,7 @@ SMALL_TESTS = [
     "test_quiesce_by_register",
     "test_quiesce_with_aw_waiting",
     "test_reset_under_traffic",
+    "test_reset_clears_contain_and_quiesce",
 ]
 
 CASES = (
