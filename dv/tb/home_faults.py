@@ -68,9 +68,17 @@ class FaultRefModel(RefModel):
         left += [hex(addr) for addr, queue in self.waiting_read_plans.items() if queue]
         return left
 
-    def fails(self, line):
+    def may_commit(self, line):
+        """Whether the plan lets the line commit; commit may be a list, one per line."""
         plan = self.write_plans.get(line.txn.index)
-        return line.order in self.dropped or (plan is not None and not plan.commit)
+        if plan is None:
+            return True
+        if isinstance(plan.commit, (list, tuple)):
+            return plan.commit[line.txn.lines.index(line)]
+        return plan.commit
+
+    def fails(self, line):
+        return line.order in self.dropped or not self.may_commit(line)
 
     # Line ended without a commit
     def drop(self, addr, why, cycle):
@@ -78,8 +86,7 @@ class FaultRefModel(RefModel):
         if not queue:
             return self._error(f"cycle {cycle}: {why} on line 0x{addr:x} with no write waiting")
         line = queue.popleft()
-        plan = self.write_plans.get(line.txn.index)
-        if plan is None or plan.commit:
+        if self.may_commit(line):
             return self._error(f"cycle {cycle}: {why} ended {line}, which must commit")
         self.dropped.add(line.order)
         return line

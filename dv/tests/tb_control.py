@@ -1050,6 +1050,38 @@ async def test_second_contain_window(dut):
 
 
 @cocotb.test()
+async def test_error_inside_burst(dut):
+    ctl = await open_test(dut, grant_latency=(8, 12), read_latency=(5, 10), comp_latency=(5, 10))
+    home = ctl.home
+    addr = 0x0000_0CE0_0000
+    lines = [line_of(addr) + index for index in range(4)]
+
+    # The second line of a four-line strict burst gets ERROR, the first commits
+    home.error_delay = (2, 2)
+    home.inject(lines[1], "error")
+    ctl.ref.plan_write(addr, RESP_SLVERR, commit=[True, False, False, False])
+    ctl.ref.plan_read(addr + 2 * LINE_BYTES, RESP_SLVERR, "zero")
+    burst = ctl.write_nowait(addr, ctl.data(4 * LINE_BYTES), awid=4)
+    await ctl.accepted("aw", ctl.watch.count["aw"] + 1)
+    stamped = ctl.read_nowait(addr + 2 * LINE_BYTES, arid=4)
+    check(await ctl.wait_resp(burst) == RESP_SLVERR, "burst with a failed line")
+    check(await ctl.wait_resp(stamped) == RESP_SLVERR, "read stamped at the burst")
+    check(len(home.commit_of(lines[0])) == 1, "the line ahead of the failure did not commit")
+    for line in lines[1:]:
+        check(not home.commit_of(line), f"line 0x{line:x} at or behind the failure committed")
+    check(await ctl.status("CONTAIN_OPEN") == 1, "containment not open")
+    await ctl.expect("CONTAIN_FIRST", 1)
+    await ctl.expect_log("FABRIC", 4, home.tag_of(lines[1]), addr + LINE_BYTES)
+
+    # After the clear the same lines take a new burst
+    await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    check(await ctl.write_line(addr, ctl.data(4 * LINE_BYTES), awid=4) == RESP_OKAY,
+          "burst after the clear")
+    check(await ctl.read_line(addr, 4 * LINE_BYTES, arid=4) == RESP_OKAY, "read of the new burst")
+    await ctl.finish()
+
+
+@cocotb.test()
 async def test_relaxed_fail_then_strict_flag(dut):
     ctl = await open_test(dut, grant_latency=(5, 10), read_latency=(5, 10), comp_latency=(5, 10))
     home = ctl.home

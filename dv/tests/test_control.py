@@ -50,6 +50,7 @@ SMALL_TESTS = [
     "test_read_after_contain_clear",
     "test_contain_retried_line",
     "test_second_contain_window",
+    "test_error_inside_burst",
     "test_snoop_meets_queued_cancel",
     "test_relaxed_fail_then_strict_flag",
     "test_rejected_bursts_then_read",
