@@ -56,6 +56,8 @@ class HomeConfig:
     rx_depth: int = 8
     link_delay: int = 2
     snoop_rate: float = 0.0
+    grant_snoop_fraction: float = 0.0
+    grant_snoop_delay: tuple = (0, 8)
     same_cycle_snoop_rate: float = 0.0
     retry_rate: float = 0.0
     error_rate: float = 0.0
@@ -192,6 +194,7 @@ class HomeNode:
         self.outbox = {lane: [] for lane in OUTBOUND}
         self.grant_queue = []
         self.batch = {}
+        self.snoop_queue = []
         self.snoops = {}
         self.next_stag = 0
         self.crd_tokens = 0
@@ -331,7 +334,8 @@ class HomeNode:
             snoop = self.snoops.pop(msg["stag"], None)
             if snoop is None or snoop.sent_cycle is None:
                 self.fail(f"SNP_RSP with snoop tag {msg['stag']} that is not outstanding")
-            wait = self.now - snoop.sent_cycle
+            # Cycles from SNP on the port to SNP_RSP on the port, which the home samples a cycle late
+            wait = self.now - snoop.sent_cycle - 1
             self.stats["snoop_max"] = max(self.stats["snoop_max"], wait)
             if self.cfg.enforce_snoop_bound and wait > self.cfg.snoop_bound:
                 self.fail(f"snoop on line 0x{snoop.addr:x} answered after {wait} cycles")
@@ -504,6 +508,10 @@ class HomeNode:
                 state = self.line(addr)
                 if self.rng.random() < self.cfg.same_cycle_snoop_rate:
                     self._snoop(addr, grant, "phantom")
+                elif self.rng.random() < self.cfg.grant_snoop_fraction:
+                    self.order += 1
+                    ready = self.now + self.latency(self.cfg.grant_snoop_delay)
+                    heapq.heappush(self.snoop_queue, (ready, self.order, addr, grant))
                 self._serve_reads(addr, state)
 
             if grant.kind == REQ_GRANT_PART and self.merge_en:
@@ -589,6 +597,12 @@ class HomeNode:
 
     def _phantoms(self):
         cfg = self.cfg
+        queue = self.snoop_queue
+        while queue and queue[0][0] <= self.now:
+            _, _, addr, grant = heapq.heappop(queue)
+            state = self.line(addr)
+            if state.grant is grant and grant.state == "granted":
+                self._snoop(addr, grant, "phantom")
         if cfg.snoop_rate and self.rng.random() < cfg.snoop_rate:
             granted = [(addr, state.grant) for addr, state in self.lines.items()
                        if state.grant is not None and state.grant.state == "granted"

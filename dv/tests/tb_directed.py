@@ -424,8 +424,8 @@ async def test_grant_and_grant_data_same_cycle(dut):
 
 @cocotb.test()
 async def test_snoop_same_cycle_as_grant(dut):
-    # SNP arrival to SNP_RSP is at most 16 cycles, and the home sees both a cycle late
-    home = HomeConfig(grant_latency=(5, 30), same_cycle_snoop_rate=1.0, snoop_bound=17,
+    # SNP arrival to SNP_RSP is at most 16 cycles while DAT.O and RSP.S have credits
+    home = HomeConfig(grant_latency=(5, 30), same_cycle_snoop_rate=1.0, snoop_bound=16,
                       enforce_snoop_bound=True)
     env = await start(dut, home=home)
     region = BASE + 0x1A0 * PAGE

@@ -80,3 +80,79 @@ async def test_read_throughput(dut):
         raise AssertionError(f"only {env.r_beats} of {LINES} lines returned")
     if not ok:
         raise AssertionError(text)
+
+
+# ============================================================================
+# Mixed traffic
+# ============================================================================
+
+MIX_TARGET = 1.2
+SNOOP_LIMIT = 24
+SNOOP_SHARE = 0.05
+
+# A snoop finds no grant once the line has committed, so a little more is offered
+SNOOP_OFFERED = 0.07
+MIX_IDS = 16
+
+
+async def mix_run(dut, name, single):
+    home = HomeConfig(grant_latency=(80, 80), comp_latency=(80, 80), read_latency=(100, 100),
+                      grant_snoop_fraction=SNOOP_OFFERED, grant_snoop_delay=(0, 1),
+                      snoop_bound=SNOOP_LIMIT, enforce_snoop_bound=True)
+    env = Env(dut, seed=cocotb.RANDOM_SEED, home=home, max_cycles=250_000)
+    await env.start()
+    rng = env.rng
+
+    # Half the lines written, half read, in separate regions
+    write_base = BASE
+    read_base = BASE + 0x1000_0000
+    events = []
+    written = 0
+    read = 0
+    index = 0
+    while written + read < LINES:
+        lines = 1 if single else rng.randint(1, 64)
+        if index % 2 == 0:
+            events.append(env.write_nowait(write_base, rng.randbytes(lines * LINE_BYTES),
+                                           awid=(index // 2) % MIX_IDS, user=0))
+            write_base += PAGE
+            written += lines
+        else:
+            events.append(env.read_nowait(read_base, lines * LINE_BYTES, arid=(index // 2) % MIX_IDS))
+            read_base += PAGE
+            read += lines
+        index += 1
+    for event in events:
+        await event.wait()
+    await env.finish(limit=50_000)
+
+    stats = env.home.stats
+    start = min(env.first_w, env.first_ar)
+    end = max(stats["last_commit"], env.last_r)
+    window = end - start + 1
+    total = stats["commits"] + env.r_beats
+    figure = total / window
+    snoop_ok = stats["snoop_max"] <= SNOOP_LIMIT
+    ok, text = report(name, figure, MIX_TARGET,
+                      f"{stats['commits']} lines committed and {env.r_beats} returned in {window} cycles, "
+                      f"{'single-line' if single else '1 to 64 line'} transfers, {stats['snoops']} snoops "
+                      f"of {stats['grants']} grants, longest snoop {stats['snoop_max']} cycles "
+                      f"(limit {SNOOP_LIMIT}, {'PASS' if snoop_ok else 'FAIL'})")
+    env.log.info(text)
+    if total < LINES:
+        raise AssertionError(f"only {total} of {LINES} lines moved")
+    share = stats["snoops"] / max(stats["grants"], 1)
+    if share < SNOOP_SHARE:
+        raise AssertionError(f"only {share:.3f} of granted lines were snooped, the target needs {SNOOP_SHARE}")
+    if not (ok and snoop_ok):
+        raise AssertionError(text)
+
+
+@cocotb.test()
+async def test_mix_throughput_bursts(dut):
+    await mix_run(dut, "test_mix_throughput_bursts", single=False)
+
+
+@cocotb.test()
+async def test_mix_throughput_single(dut):
+    await mix_run(dut, "test_mix_throughput_single", single=True)

@@ -86,7 +86,9 @@ CASES = (
        ("tb_random", "test_phantom_dirty_lines_random", "small", 15),
        ("tb_random", "test_phantom_dirty_lines_random", "small_no_merge", 16)]
     + [("tb_perf", "test_write_throughput", "default", 21),
-       ("tb_perf", "test_read_throughput", "default", 22)]
+       ("tb_perf", "test_read_throughput", "default", 22),
+       ("tb_perf", "test_mix_throughput_bursts", "default", 23),
+       ("tb_perf", "test_mix_throughput_single", "default", 24)]
 )
 
 # Failing cases that the project has accepted for now, each with its reason
