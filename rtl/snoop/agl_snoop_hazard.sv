@@ -165,6 +165,9 @@ module agl_snoop_hazard
   snp_tag_t                        s2_stag_q;
   logic                            query_valid_q;
   wr_trk_t                         query_trk_q;
+  logic                            query_retired;
+  logic                            lk_retire_valid_q;
+  wr_trk_t                         lk_retire_trk_q;
   rec_state_e                      s2_state;
   logic                            s2_owner;
   logic                            owner_granted;
@@ -369,7 +372,23 @@ module agl_snoop_hazard
     end
   end
 
-  assign snp_query_valid_o = query_valid_q;
+  // A tracker that retired in the second lookup cycle may already be reused,
+  // so its query is suppressed. The record state at the decision already
+  // holds that retire.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_retire_valid_q <= 1'b0;
+    end else begin
+      lk_retire_valid_q <= retire_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lk_retire_trk_q <= retire_i.trk;
+  end
+
+  assign query_retired = lk_retire_valid_q && (lk_retire_trk_q == query_trk_q);
+  assign snp_query_valid_o = query_valid_q && !query_retired;
   assign snp_query_trk_o = query_trk_q;
 
   assign s2_state = state_q[s2_rec_q];
@@ -683,7 +702,7 @@ module agl_snoop_hazard
   `AGL_ASSERT(a_one_owner, snoop_lookup |-> $onehot0(cam_hit_vec))
   `AGL_ASSERT(a_one_tail, line_decide |-> $onehot0(cam_hit_vec))
 
-  `AGL_ASSERT(a_query_for_grant, owner_granted |-> query_valid_q)
+  `AGL_ASSERT(a_query_for_grant, owner_granted |-> snp_query_valid_o)
   `AGL_ASSERT(a_cancel_without_merge, owner_grant_pending |-> !merging_q[s2_rec_q])
   `AGL_ASSERT(a_snp_count, snp_count_q <= SNP_COUNT_BITS'(SNP_SLOTS))
 
