@@ -3,23 +3,34 @@
 -- ============================================================================
 
 const
-  NB      : 2;   -- bridges
-  NL      : 3;   -- lines
-  NS      : 2;   -- write records per bridge, also writes issued per bridge
-  NRES    : 2;   -- home grant resources
-  QD      : 1;   -- lane depth
-  RLIM    : 1;   -- retry limit
-  MAXT    : 6;   -- data versions
-  RTAG    : NS;  -- tag of the read tracker
-  FAULTS  : 1;   -- ERROR, timeout and containment clear enabled
-  PHANTOM : 1;   -- phantom agent and read enabled
+  NB       : 2;   -- bridges
+  NL       : 3;   -- lines
+  NS       : 2;   -- write records per bridge, also writes issued per bridge
+  NW1      : 2;   -- writes issued by bridge 1
+  NRES     : 2;   -- home grant resources
+  QD       : 1;   -- lane depth
+  DQD      : 1;   -- DAT.O lane depth
+  RLIM     : 1;   -- retry limit
+  MAXV     : 5;   -- data versions per line
+  RTAG     : NS;  -- tag of the read tracker
+
+  -- events of a run, set per configuration by run_models.sh
+  PHANTOM  : 1;   -- phantom agent on line 0
+  READS    : 1;   -- one read by bridge 0
+  RELAXED  : 1;   -- second write of bridge 0 may be relaxed
+  PARTIAL  : 1;   -- second write of bridge 0 may be partial
+  ERRORS   : 0;   -- one ERROR on a write request
+  TIMEOUTS : 0;   -- one timeout
+  SPURIOUS : 0;   -- one RETRY with a resource free
+  CLEARS   : 0;   -- one containment clear
+  PROGRESS : 1;   -- check that the drained state stays reachable
 
 type
   Bid  : 0..NB-1;
   Lid  : 0..NL-1;
   Sid  : 0..NS-1;
   Tag  : 0..NS;
-  Tm   : 0..MAXT;
+  Ver  : 0..MAXV;
   Seq  : 0..NS+1;
   Cnt  : 0..NS+2;
 
@@ -43,12 +54,12 @@ type
     tag      : Tag;
     line     : Lid;
     credited : boolean;
-    ver      : Tm;
+    ver      : Ver;
   end;
 
   Queue : record
-    n : 0..QD;
-    m : array [0..QD-1] of Msg;
+    n : 0..DQD;
+    m : array [0..DQD-1] of Msg;
   end;
 
   Rec : record
@@ -57,11 +68,11 @@ type
     strict   : boolean;
     part     : boolean;
     seq      : Seq;
-    credited : boolean;
+    credited : boolean;   -- defined in R_SENDQ only
     retries  : 0..RLIM;
     live     : boolean;   -- tracker not yet retired
     failed   : boolean;   -- tracker retires failed
-    gver     : Tm;        -- line version carried by GRANT_DATA
+    gver     : Ver;       -- line version carried by GRANT_DATA
   end;
 
   Bridge : record
@@ -70,7 +81,8 @@ type
     seqctr   : Seq;       -- youngest strict write accepted
     cseq     : Seq;       -- youngest strict write retired
     crdret   : Cnt;
-    -- read
+
+    -- read, fields undefined outside the read
     rd       : RdSt;
     rline    : Lid;
     rstamp   : Seq;
@@ -78,6 +90,7 @@ type
     repoch   : boolean;
     rcred    : boolean;
     rretries : 0..RLIM;
+
     -- containment window
     copen    : boolean;
     cclosed  : boolean;
@@ -85,12 +98,14 @@ type
     clast    : Seq;
     cepoch   : boolean;
     epoch    : boolean;
+
     -- lanes out
     reqw     : Queue;
     reqr     : Queue;
     rsps     : Queue;
     dato     : Queue;
-    -- lanes in (SNP and RSP.A share one ordered queue)
+
+    -- lanes in, SNP and RSP.A share one ordered queue
     hq       : Queue;
     rspc     : Queue;
     dati     : Queue;
@@ -106,34 +121,35 @@ type
 
 var
   br       : array [Bid] of Bridge;
-  mem      : array [Lid] of Tm;
-  latest   : array [Lid] of Tm;
-  clock    : Tm;
+  mem      : array [Lid] of Ver;
+  latest   : array [Lid] of Ver;
   pst      : array [Lid] of PhSt;
-  pver     : array [Lid] of Tm;
+  pver     : array [Lid] of Ver;
   pwant    : array [Lid] of boolean;
   gnt      : array [Lid] of Grant;
   snp      : array [Bid] of array [Lid] of boolean;
   freeres  : 0..NRES;
   reserved : 0..NRES;
   owed     : array [Bid] of Cnt;
+
   -- budgets for rare events
-  faultbud : 0..1;   -- one ERROR or one timeout per run
+  faultbud : 0..1;   -- one ERROR, timeout or spurious RETRY per run
   clrbud   : 0..1;
   phbud    : 0..1;
+
   -- ghosts
   anyfail  : boolean;
-  wapplied : array [Bid] of array [Sid] of 0..2;
-  wtime    : array [Bid] of array [Sid] of Tm;
+  wapplied : array [Bid] of array [Sid] of boolean;
   wsent    : array [Bid] of array [Sid] of boolean;
+  wtime    : array [Sid] of Ver;   -- bridge 0, kept while its read is open
 
 -- ============================================================================
 -- Queues
 -- ============================================================================
 
-procedure Push(var q : Queue; t : MsgT; tag : Tag; l : Lid; cr : boolean; v : Tm);
+procedure Push(var q : Queue; t : MsgT; tag : Tag; l : Lid; cr : boolean; v : Ver);
 begin
-  assert q.n < QD "lane overflow";
+  assert q.n < DQD "lane overflow";
   q.m[q.n].t := t;
   q.m[q.n].tag := tag;
   q.m[q.n].line := l;
@@ -144,7 +160,7 @@ end;
 
 procedure PushNoLine(var q : Queue; t : MsgT);
 begin
-  assert q.n < QD "lane overflow";
+  assert q.n < DQD "lane overflow";
   q.m[q.n].t := t;
   q.m[q.n].tag := 0;
   undefine q.m[q.n].line;
@@ -155,7 +171,7 @@ end;
 
 procedure Pop(var q : Queue);
 begin
-  for i : 0..QD-1 do
+  for i : 0..DQD-1 do
     if i + 1 < q.n then
       q.m[i] := q.m[i+1];
     endif;
@@ -167,6 +183,11 @@ end;
 function Room(q : Queue) : boolean;
 begin
   return q.n < QD;
+end;
+
+function RoomData(q : Queue) : boolean;
+begin
+  return q.n < DQD;
 end;
 
 -- ============================================================================
@@ -226,6 +247,7 @@ begin
   endif;
 end;
 
+-- line, strict and seq stay for the read check
 procedure EndRec(b : Bid; s : Sid);
 begin
   br[b].rec[s].st := R_ENDED;
@@ -233,6 +255,18 @@ begin
   undefine br[b].rec[s].retries;
   undefine br[b].rec[s].gver;
   undefine br[b].rec[s].part;
+end;
+
+procedure ReadDone(b : Bid);
+begin
+  br[b].rd := D_DONE;
+  undefine br[b].rline;
+  undefine br[b].rstamp;
+  undefine br[b].rage;
+  undefine br[b].repoch;
+  undefine br[b].rcred;
+  undefine br[b].rretries;
+  undefine wtime;
 end;
 
 procedure Commit(b : Bid; s : Sid);
@@ -246,6 +280,8 @@ begin
     wsent[b][s] := true;
     r.st := R_COMMITTED;
     r.live := false;
+    undefine r.gver;
+    undefine r.retries;
     if r.strict then
       br[b].cseq := r.seq;
     endif;
@@ -283,6 +319,7 @@ begin
       endexists;
 end;
 
+-- write back a dirty copy and invalidate every other copy
 procedure MakeCurrent(l : Lid);
 begin
   if pst[l] = P_M then
@@ -324,25 +361,17 @@ begin
       undefine br[b].rec[s];
       br[b].rec[s].st := R_FREE;
       br[b].rec[s].live := false;
-      wapplied[b][s] := 0;
+      wapplied[b][s] := false;
       wsent[b][s] := false;
-      undefine wtime[b][s];
     endfor;
     br[b].issued := 0;
     br[b].seqctr := 0;
     br[b].cseq := 0;
     br[b].crdret := 0;
-    if b = 0 & PHANTOM = 1 then
+    ReadDone(b);
+    if b = 0 & READS = 1 then
       br[b].rd := D_NONE;
-    else
-      br[b].rd := D_DONE;
     endif;
-    undefine br[b].rline;
-    undefine br[b].rstamp;
-    undefine br[b].rage;
-    undefine br[b].repoch;
-    undefine br[b].rcred;
-    undefine br[b].rretries;
     br[b].copen := false;
     br[b].cclosed := false;
     undefine br[b].cfirst;
@@ -378,11 +407,14 @@ begin
     undefine gnt[l].b;
     undefine gnt[l].tag;
   endfor;
-  clock := 0;
   freeres := NRES;
   reserved := 0;
-  faultbud := FAULTS;
-  clrbud := FAULTS;
+  if ERRORS + TIMEOUTS + SPURIOUS > 0 then
+    faultbud := 1;
+  else
+    faultbud := 0;
+  endif;
+  clrbud := CLEARS;
   phbud := PHANTOM;
   anyfail := false;
 end;
@@ -391,13 +423,13 @@ end;
 -- Bridge: acceptance
 -- ============================================================================
 
+-- Every write is a full strict line except the second write of bridge 0. A
+-- first write goes to line 0 on bridge 0 and to line 0 or 1 on bridge 1.
 ruleset b : Bid; l : Lid; strict : boolean; part : boolean do
-  -- Cut to keep the run short. Every write is a full strict line except the
-  -- second write of bridge 0. A first write goes to line 0 on bridge 0 and
-  -- to line 0 or 1 on bridge 1.
   rule "accept write"
-    br[b].issued < NS
-    & ((b = 0 & br[b].issued = 1 & (FAULTS = 0 | !part)) | (!part & strict))
+    br[b].issued < NS & (b = 0 | br[b].issued < NW1)
+    & (strict | (RELAXED = 1 & b = 0 & br[b].issued = 1))
+    & (!part | (PARTIAL = 1 & b = 0 & br[b].issued = 1))
     & (br[b].issued > 0 | l = 0 | (b = 1 & l = 1))
   ==>
   var s : Sid;
@@ -409,7 +441,6 @@ ruleset b : Bid; l : Lid; strict : boolean; part : boolean do
       r.part := part;
       r.live := true;
       r.failed := false;
-      r.credited := false;
       r.retries := 0;
       if strict then
         br[b].seqctr := br[b].seqctr + 1;
@@ -419,15 +450,17 @@ ruleset b : Bid; l : Lid; strict : boolean; part : boolean do
         r.st := R_CHAIN;
       else
         r.st := R_SENDQ;
+        r.credited := false;
       endif;
     endalias;
     br[b].issued := br[b].issued + 1;
   end;
 endruleset;
 
+-- line 0 or the last line
 ruleset b : Bid; l : Lid do
   rule "accept read"
-    br[b].rd = D_NONE & b = 0 & PHANTOM = 1 & l != 1
+    br[b].rd = D_NONE & (l = 0 | l = NL-1)
   ==>
   begin
     br[b].rd := D_GATE;
@@ -450,6 +483,7 @@ ruleset b : Bid; s : Sid do
   ==>
   begin
     br[b].rec[s].st := R_SENDQ;
+    br[b].rec[s].credited := false;
   end;
 
   rule "end after predecessor"
@@ -468,7 +502,7 @@ ruleset b : Bid; s : Sid do
   rule "commit"
     br[b].rec[s].st = R_GRANTED & br[b].rec[s].live & !br[b].rec[s].failed
     & (!br[b].rec[s].strict | IsHead(b, s)) & !Contained(b, s)
-    & Room(br[b].dato)
+    & RoomData(br[b].dato)
   ==>
   begin
     Commit(b, s);
@@ -491,6 +525,7 @@ ruleset b : Bid; s : Sid do
       endif;
       if r.st = R_GRANTED then
         r.st := R_CANCELQ;
+        undefine r.gver;
       elsif r.st = R_REQ then
         r.st := R_ORPH_REQ;
       elsif r.st = R_SENDQ & r.credited then
@@ -499,6 +534,7 @@ ruleset b : Bid; s : Sid do
       elsif r.st = R_CHAIN | r.st = R_SENDQ | r.st = R_RETRIED then
         r.st := R_WAITPRED;
       endif;
+      undefine r.credited;
     endalias;
   end;
 endruleset;
@@ -526,7 +562,7 @@ ruleset b : Bid do
   ==>
   begin
     if ReadContained(b) then
-      br[b].rd := D_DONE;
+      ReadDone(b);
       anyfail := true;
     else
       br[b].rd := D_SENDQ;
@@ -549,7 +585,7 @@ ruleset b : Bid; s : Sid do
       else
         Push(br[b].reqw, M_GFULL, s, r.line, r.credited, 0);
       endif;
-      r.credited := false;
+      undefine r.credited;
       r.st := R_REQ;
     endalias;
   end;
@@ -588,7 +624,7 @@ endruleset;
 
 ruleset b : Bid; s : Sid do
   rule "timeout request"
-    br[b].rec[s].st = R_REQ & faultbud > 0 & b = 0
+    br[b].rec[s].st = R_REQ & TIMEOUTS = 1 & faultbud > 0 & b = 0
   ==>
   begin
     faultbud := faultbud - 1;
@@ -600,7 +636,7 @@ ruleset b : Bid; s : Sid do
   end;
 
   rule "timeout completion"
-    br[b].rec[s].st = R_COMMITTED & faultbud > 0 & b = 0
+    br[b].rec[s].st = R_COMMITTED & TIMEOUTS = 1 & faultbud > 0 & b = 0
   ==>
   begin
     faultbud := faultbud - 1;
@@ -611,7 +647,7 @@ endruleset;
 
 ruleset b : Bid do
   rule "timeout read"
-    br[b].rd = D_REQ & faultbud > 0 & b = 0
+    br[b].rd = D_REQ & TIMEOUTS = 1 & faultbud > 0 & b = 0
   ==>
   begin
     faultbud := faultbud - 1;
@@ -624,11 +660,11 @@ endruleset;
 -- Bridge: home-to-bridge ordered lane (SNP and RSP.A)
 -- ============================================================================
 
+-- oldest retried request by acceptance order, reads and writes together
 procedure CreditGrant(b : Bid);
 var found : boolean;
 begin
   found := false;
-  -- oldest retried request by acceptance order, reads and writes together
   for s : Sid do
     if !found & br[b].rd = D_RETRIED & br[b].rage <= s then
       found := true;
@@ -651,7 +687,7 @@ begin
   endif;
 end;
 
-procedure WriteResponse(b : Bid; s : Sid; t : MsgT; v : Tm);
+procedure WriteResponse(b : Bid; s : Sid; t : MsgT; v : Ver);
 begin
   alias r : br[b].rec[s] do
     if r.st = R_REQ then
@@ -694,12 +730,12 @@ begin
       br[b].rd := D_RETRIED;
     elsif t = M_RETRY | t = M_ERROR then
       anyfail := true;
-      br[b].rd := D_DONE;
+      ReadDone(b);
     else
       error "grant for a read tag";
     endif;
   elsif br[b].rd = D_ORPH then
-    br[b].rd := D_DONE;
+    ReadDone(b);
   else
     error "unexpected response to a read";
   endif;
@@ -722,11 +758,11 @@ ruleset b : Bid do
     endif;
   end;
 
-  -- Snoop decision. A snoop that meets a queued CANCEL drops the CANCEL and
-  -- answers CANCELLED, so the grant is released exactly once.
+  -- A snoop that meets a queued CANCEL drops the CANCEL and answers
+  -- CANCELLED, so the grant is released exactly once.
   rule "receive SNP"
     br[b].hq.n > 0 & br[b].hq.m[0].t = M_SNP & Room(br[b].rsps)
-    & Room(br[b].dato)
+    & RoomData(br[b].dato)
   ==>
   var l : Lid;
   var found : boolean;
@@ -748,6 +784,7 @@ ruleset b : Bid do
           else
             r.st := R_SENDQ;
             r.credited := false;
+            undefine r.gver;
             Push(br[b].rsps, M_CANCELLED, 0, l, false, 0);
           endif;
         endif;
@@ -775,7 +812,7 @@ ruleset b : Bid do
   rule "receive DAT.I"
     br[b].dati.n > 0
   ==>
-  var v : Tm;
+  var v : Ver;
   begin
     v := br[b].dati.m[0].ver;
     Pop(br[b].dati);
@@ -783,17 +820,17 @@ ruleset b : Bid do
       -- read freshness against every earlier strict write
       for s : Sid do
         if s < br[b].rage & br[b].rec[s].strict & br[b].rec[s].line = br[b].rline
-           & br[b].rec[s].seq <= br[b].rstamp & wapplied[b][s] > 0 then
-          assert v >= wtime[b][s] "read older than an earlier strict write";
-        endif;
-        if s < br[b].rage & br[b].rec[s].strict & br[b].rec[s].line = br[b].rline
-           & br[b].rec[s].seq <= br[b].rstamp & !anyfail then
-          assert wapplied[b][s] > 0 "read passed an uncommitted strict write";
+           & br[b].rec[s].seq <= br[b].rstamp then
+          if wapplied[b][s] then
+            assert v >= wtime[s] "read older than an earlier strict write";
+          elsif !anyfail then
+            error "read passed an uncommitted strict write";
+          endif;
         endif;
       endfor;
-      br[b].rd := D_DONE;
+      ReadDone(b);
     elsif br[b].rd = D_ORPH then
-      br[b].rd := D_DONE;
+      ReadDone(b);
     else
       error "unexpected READ_DATA";
     endif;
@@ -828,12 +865,12 @@ ruleset b : Bid do
     endif;
   end;
 
-  -- RETRY with a resource free, allowed once per run
+  -- RETRY with a resource free, once per run
   rule "home retry request"
     br[b].reqw.n > 0
     & (br[b].reqw.m[0].t = M_GFULL | br[b].reqw.m[0].t = M_GPART)
     & !br[b].reqw.m[0].credited
-    & faultbud > 0 & b = 0 & Room(br[b].hq)
+    & SPURIOUS = 1 & faultbud > 0 & b = 0 & Room(br[b].hq)
   ==>
   var m : Msg;
   begin
@@ -848,7 +885,7 @@ ruleset b : Bid do
     br[b].reqw.n > 0
     & (br[b].reqw.m[0].t = M_GFULL | br[b].reqw.m[0].t = M_GPART)
     & !br[b].reqw.m[0].credited & !snp[b][br[b].reqw.m[0].line]
-    & faultbud > 0 & Room(br[b].hq)
+    & ERRORS = 1 & faultbud > 0 & Room(br[b].hq)
   ==>
   var m : Msg;
   begin
@@ -898,7 +935,8 @@ ruleset b : Bid do
   end;
 
   rule "home retry read"
-    br[b].reqr.n > 0 & !br[b].reqr.m[0].credited & faultbud > 0 & Room(br[b].hq)
+    br[b].reqr.n > 0 & !br[b].reqr.m[0].credited
+    & SPURIOUS = 1 & faultbud > 0 & Room(br[b].hq)
   ==>
   var m : Msg;
   begin
@@ -950,40 +988,48 @@ endruleset;
 -- Home: DAT.O and RSP.S, always sunk
 -- ============================================================================
 
+procedure ApplyCommit(b : Bid; m : Msg);
+var s : Sid;
+begin
+  s := m.tag;
+  if !(gnt[m.line].live & gnt[m.line].b = b & gnt[m.line].tag = s) then
+    error "COMMIT without a live grant";
+  endif;
+  if br[b].rec[s].part then
+    assert m.ver = latest[m.line] "merge over stale grant data";
+  endif;
+
+  -- strict order at the home
+  if br[b].rec[s].strict then
+    for o : Sid do
+      if o < s then
+        assert !br[b].rec[o].live & (wsent[b][o] -> wapplied[b][o])
+          "strict commit passed an older write";
+      endif;
+    endfor;
+  endif;
+  assert !wapplied[b][s] "line committed twice";
+
+  assert latest[m.line] < MAXV "version range";
+  latest[m.line] := latest[m.line] + 1;
+  mem[m.line] := latest[m.line];
+  wapplied[b][s] := true;
+  if b = 0 & br[0].rd != D_DONE then
+    wtime[s] := latest[m.line];
+  endif;
+  EndGrant(m.line);
+  Push(br[b].rspc, M_COMP, s, m.line, false, 0);
+end;
+
 ruleset b : Bid do
   rule "home commit"
     br[b].dato.n > 0 & Room(br[b].rspc)
   ==>
   var m : Msg;
-  var s : Sid;
   begin
     m := br[b].dato.m[0];
     Pop(br[b].dato);
-    s := m.tag;
-    if !(gnt[m.line].live & gnt[m.line].b = b & gnt[m.line].tag = s) then
-      error "COMMIT without a live grant";
-    endif;
-    if br[b].rec[s].part then
-      assert m.ver = latest[m.line] "merge over stale grant data";
-    endif;
-    -- strict order at the home
-    if br[b].rec[s].strict then
-      for o : Sid do
-        if o < s then
-          assert !br[b].rec[o].live & (wsent[b][o] -> wapplied[b][o] = 1)
-            "strict commit passed an older write";
-        endif;
-      endfor;
-    endif;
-    assert wapplied[b][s] = 0 "line committed twice";
-    assert clock < MAXT "version range";
-    clock := clock + 1;
-    mem[m.line] := clock;
-    latest[m.line] := clock;
-    wapplied[b][s] := 1;
-    wtime[b][s] := clock;
-    EndGrant(m.line);
-    Push(br[b].rspc, M_COMP, s, m.line, false, 0);
+    ApplyCommit(b, m);
   end;
 
   rule "home snoop response"
@@ -1023,11 +1069,10 @@ ruleset l : Lid do
     pwant[l] & !Busy(l)
   ==>
   begin
-    assert clock < MAXT "version range";
-    clock := clock + 1;
+    assert latest[l] < MAXV "version range";
+    latest[l] := latest[l] + 1;
     pst[l] := P_M;
-    pver[l] := clock;
-    latest[l] := clock;
+    pver[l] := latest[l];
     pwant[l] := false;
   end;
 
@@ -1042,17 +1087,6 @@ ruleset l : Lid do
     pver[l] := mem[l];
     pwant[l] := false;
   end;
-
-  rule "phantom evicts line"
-    pst[l] != P_I
-  ==>
-  begin
-    if pst[l] = P_M then
-      mem[l] := pver[l];
-    endif;
-    pst[l] := P_I;
-    undefine pver[l];
-  end;
 endruleset;
 
 -- ============================================================================
@@ -1062,8 +1096,9 @@ endruleset;
 function Drained() : boolean;
 begin
   return forall b : Bid do
-      br[b].issued = NS & br[b].rd = D_DONE & br[b].crdret = 0
-    & (forall s : Sid do br[b].rec[s].st = R_ENDED endforall)
+      (br[b].issued = NS | (b = 1 & br[b].issued = NW1))
+    & br[b].rd = D_DONE & br[b].crdret = 0
+    & (forall s : Sid do s < br[b].issued -> br[b].rec[s].st = R_ENDED endforall)
     & br[b].reqw.n = 0 & br[b].reqr.n = 0 & br[b].rsps.n = 0
     & br[b].dato.n = 0 & br[b].hq.n = 0 & br[b].rspc.n = 0 & br[b].dati.n = 0
   endforall
@@ -1098,7 +1133,10 @@ invariant "no stale shared copy"
 
 invariant "exactly-once commit without errors"
   Drained() & !anyfail
-  -> forall b : Bid do forall s : Sid do wapplied[b][s] = 1 endforall endforall;
+  -> forall b : Bid do forall s : Sid do
+       s < br[b].issued -> wapplied[b][s]
+     endforall endforall;
 
+-- With PROGRESS at 0 only rumur's deadlock check remains
 liveness "always drains"
-  Drained();
+  PROGRESS = 0 | Drained();

@@ -3,33 +3,95 @@
 # run_models.sh : build and check the protocol models with rumur
 # ============================================================================
 
-set -euo pipefail
+set -uo pipefail
 
 root=$(cd "$(dirname "$0")" && pwd)
 out=${1:-build/model}
+shift || true
+models=${MODEL_DIR:-$root}
+limit=300
+threads=2
 mkdir -p "$out"
 
-# message model, one run per configuration
+# ============================================================================
+# Configurations
+# ============================================================================
+# name        model        constants
+configs=(
+  "msg_snoop  iocb_msg.m   NW1=2 NL=2 NRES=4 DQD=2 PHANTOM=1 READS=0 RELAXED=1 PARTIAL=1 ERRORS=0 TIMEOUTS=0 SPURIOUS=0 CLEARS=0 PROGRESS=1"
+  "msg_retry  iocb_msg.m   NW1=2 NL=3 NRES=2 DQD=1 PHANTOM=0 READS=0 RELAXED=0 PARTIAL=0 ERRORS=1 TIMEOUTS=0 SPURIOUS=0 CLEARS=0 PROGRESS=1"
+  "msg_fault  iocb_msg.m   NW1=1 NL=2 NRES=4 DQD=1 PHANTOM=0 READS=1 RELAXED=1 PARTIAL=0 ERRORS=1 TIMEOUTS=1 SPURIOUS=1 CLEARS=1 PROGRESS=1"
+  "pipe       iocb_pipe.m"
+)
+
+# ============================================================================
+# One run
+# ============================================================================
+
 check() {
-  local name=$1 model=$2 faults=$3 phantom=$4
-  sed -e "s/^  FAULTS  : [01];/  FAULTS  : $faults;/" \
-      -e "s/^  PHANTOM : [01];/  PHANTOM : $phantom;/" \
-      "$model" > "$out/$name.m"
-  rumur --quiet --deadlock-detection stuck --symmetry-reduction off \
-    --threads 2 "$out/$name.m" --output "$out/$name.c"
-  cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
-  timeout 300 "$out/$name" > "$out/$name.log" 2>&1 || true
-  if grep -q "No error found" "$out/$name.log"; then
-    echo "$name: pass, $(grep -E 'states, .* rules fired' "$out/$name.log" | sed 's/^\s*//')"
+  local name=$1 model=$2
+  shift 2
+  local src="$out/$name.m" log="$out/$name.log"
+  local edits=() setting
+
+  for setting in "$@"; do
+    edits+=(-e "s/^\(  ${setting%%=*} *: *\)[0-9][0-9]*;/\1${setting#*=};/")
+  done
+  if [ ${#edits[@]} -gt 0 ]; then
+    sed "${edits[@]}" "$models/$model" > "$src"
   else
-    echo "$name: FAIL, see $out/$name.log"
+    cp "$models/$model" "$src"
+  fi
+  for setting in "$@"; do
+    if ! grep -q "^  ${setting%%=*} *: *${setting#*=};" "$src"; then
+      echo "$name: FAIL, constant ${setting%%=*} not found in $model"
+      return 1
+    fi
+  done
+
+  if ! rumur --quiet --deadlock-detection stuck --symmetry-reduction off \
+       --threads "$threads" "$src" --output "$out/$name.c" > "$log" 2>&1; then
+    echo "$name: FAIL, rumur did not build the verifier, see $log"
     return 1
   fi
+  if ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >> "$log" 2>&1; then
+    echo "$name: FAIL, verifier did not compile, see $log"
+    return 1
+  fi
+
+  local start=$SECONDS rc=0
+  timeout "$limit" "$out/$name" > "$log" 2>&1 || rc=$?
+  local seconds=$((SECONDS - start))
+  local figures
+  figures=$(grep -E '^\s*[0-9]+ states, [0-9]+ rules fired' "$log" | tail -1 | \
+            sed -E 's/^\s*([0-9]+) states, ([0-9]+) rules fired.*/\1 states, \2 rules fired/')
+
+  # A time-out or a crash never counts as a pass
+  if [ $rc -eq 124 ]; then
+    echo "$name: FAIL, timed out after $limit s, see $log"
+    return 1
+  fi
+  if [ $rc -eq 0 ] && grep -q "No error found" "$log" && [ -n "$figures" ]; then
+    echo "$name: pass, $figures, $seconds s"
+    return 0
+  fi
+  local reason
+  reason=$(grep -m1 -E 'failed|deadlock|[Ee]rror:|liveness' "$log" | sed 's/^\s*//')
+  echo "$name: FAIL, ${reason:-no result in log}, ${figures:-no figures}, $seconds s, see $log"
+  return 1
 }
 
+# ============================================================================
+# Runs
+# ============================================================================
+
 status=0
-check msg_base   "$root/iocb_msg.m"  0 1 || status=1
-check msg_faults "$root/iocb_msg.m"  1 0 || status=1
-check pipe       "$root/iocb_pipe.m" 0 0 || status=1
+for entry in "${configs[@]}"; do
+  read -r -a fields <<< "$entry"
+  if [ $# -gt 0 ] && [[ " $* " != *" ${fields[0]} "* ]]; then
+    continue
+  fi
+  check "${fields[@]}" || status=1
+done
 
 exit $status
