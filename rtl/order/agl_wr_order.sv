@@ -706,6 +706,28 @@ module agl_wr_order
   `AGL_ASSERT(a_merge_build_full_line,
               (MERGE_EN && dato_reserve_o) |-> (full_q[select_idx] || merged_q[select_idx]))
 
+  // bounded head commit: a ready head, with credit when it carries data,
+  // waits at most for the forced commits of the other trackers and one
+  // snoop lock
+  int unsigned head_wait_q;
+  logic        head_waiting;
+
+  assign head_waiting = ref_oldest_valid && ready[ref_oldest_idx] &&
+                        (dato_credit_i || (state_q[ref_oldest_idx] == TRK_WAIT)) &&
+                        !(select_valid && (select_idx == ref_oldest_idx));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_wait_q <= 0;
+    end else begin
+      head_wait_q <= head_waiting ? head_wait_q + 1 : 0;
+    end
+  end
+
+  `AGL_ASSERT(a_head_commit_bounded, head_wait_q < WR_TRACKERS)
+  `AGL_ASSERT(a_head_before_relaxed,
+              (head_hit && !forced_hit) |-> (select_hit && (select_idx == head_idx)))
+
   // DAT.O credit
   `AGL_ASSERT(a_reserve_with_credit, dato_reserve_o |-> dato_credit_i)
   `AGL_ASSERT(a_dato_reserved, dato_valid_o |-> (reserved_q > 0))
