@@ -72,7 +72,7 @@ model:
 	bash dv/protocol/run_models.sh $(BUILD)/model
 
 formal:
-	bash dv/formal/run_formal.sh
+	bash dv/formal/run_formal.sh $(CURDIR)/$(BUILD)/formal
 
 synth:
 	bash syn/synth.sh

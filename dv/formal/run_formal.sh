@@ -1,0 +1,13 @@
+#!/bin/bash
+# ============================================================================
+# run_formal.sh : SymbiYosys proofs of the ordering engine
+# ============================================================================
+
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=${1:-$root/build/formal}
+mkdir -p "$out"
+
+cd "$root/dv/formal"
+sby -f order.sby --prefix "$out/order"
