@@ -17,8 +17,8 @@ from cocotbext.axi import AxiMasterRead, AxiMasterWrite, AxiReadBus, AxiWriteBus
 from cocotbext.axi.axi_channels import AxiAWSource, AxiBSink, AxiWSource
 
 from home import HomeConfig, HomeNode
-from refmodel import (BURST_INCR, BURST_WRAP, LINE_BYTES, RefModel, beat_addresses,
-                      beat_lanes, lane_mask)
+from refmodel import (BURST_INCR, LINE_BYTES, RefModel, beat_addresses, beat_lanes,
+                      lane_mask)
 
 CLOCK_NS = 2
 NODE_ID = 0x5A
