@@ -715,6 +715,54 @@ async def test_late_response_after_timeout(dut):
 
 
 @cocotb.test()
+async def test_timeout_while_retried(dut):
+    ctl = await open_test(dut, credit_grant_delay=(400, 400), **FAST_HOME)
+    home = ctl.home
+    await ctl.write_reg("TIMEOUT", 31)
+    write_addr = 0x0000_0610_0000
+    read_addr = 0x0000_0610_1000
+    write_line = line_of(write_addr)
+    read_line = line_of(read_addr)
+
+    # Both requests are retried and keep ageing while the credit grants are late. The
+    # read goes first, because a read stamped behind the failing write never reaches the fabric.
+    home.inject(write_line, "retry")
+    home.inject(read_line, "retry", read=True)
+    ctl.ref.plan_write(write_addr)
+    ctl.ref.plan_read(read_addr, RESP_SLVERR, "any")
+    read = ctl.read_nowait(read_addr, arid=6)
+    await ctl.accepted("ar", ctl.watch.count["ar"] + 1)
+    write = ctl.write_nowait(write_addr, awid=6)
+    check(await ctl.wait_resp(write, 300) == RESP_SLVERR, "retried write did not time out")
+    check(await ctl.wait_resp(read, 300) == RESP_SLVERR, "retried read did not time out")
+    check(home.crd_tokens == 0 and home.stats["retries"] == 2,
+          f"{home.stats['retries']} RETRY and {home.crd_tokens} credit grants before the timeouts")
+    await ctl.cycles(5)
+    entries = [await ctl.pop_log() for _ in range(2)]
+    check(all(entry["type"] == ERR_TYPE["TIMEOUT"] for entry in entries),
+          f"timeouts logged as {[fmt(entry) for entry in entries]}")
+
+    # Each credit grant is spent on a reissue whose answer is discarded
+    await ctl.until(lambda: len([request for request in home.requests if request[4]]) == 2, 600,
+                    "credited reissues")
+    await ctl.cycles(60)
+    requests = {line: [request[4] for request in home.requests if request[3] == line]
+                for line in (write_line, read_line)}
+    check(requests == {write_line: [0, 1], read_line: [0, 1]},
+          f"requests per line {requests}, expected one request and one credited reissue each")
+    check(home.crd_returns == 0, "a credit grant came back instead of being spent")
+    check([msg["addr"] for msg in home.cancels] == [write_line],
+          "the grant of the reissued write was not cancelled exactly once")
+    check(not home.commit_of(write_line), "the timed-out write was committed")
+
+    # Both lines work again
+    await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+    check(await ctl.write_line(write_addr, awid=6) == RESP_OKAY, "write after the reissue")
+    check(await ctl.read_line(read_addr, arid=6) == RESP_OKAY, "read after the reissue")
+    await ctl.finish()
+
+
+@cocotb.test()
 async def test_error_log_overflow(dut):
     ctl = await open_test(dut)
     await ctl.write_reg("IRQ_ENABLE", ERR_BIT["LOG_OVERFLOW"])

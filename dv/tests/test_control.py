@@ -44,6 +44,7 @@ SMALL_TESTS = [
     "test_poison_on_grant_data",
     "test_retry_limit_and_reissue",
     "test_late_response_after_timeout",
+    "test_timeout_while_retried",
     "test_error_log_overflow",
     "test_error_log_same_cycle",
     "test_contain_clear_with_writes_waiting",
