@@ -838,6 +838,70 @@ async def test_error_log_same_cycle(dut):
     await ctl.finish()
 
 
+@cocotb.test()
+async def test_errors_under_traffic(dut):
+    ctl = await open_test(dut, snoop_rate=0.02, retry_rate=0.05, **FAST_HOME)
+    home = ctl.home
+    rng = ctl.rng
+    await ctl.write_reg("IRQ_ENABLE", ERR_BIT["FABRIC"])
+    write_base = 0x0000_3000_0000
+    read_base = 0x0000_3800_0000
+    count = 120
+    comp_errors = set(rng.sample(range(count), 3))
+    read_faults = dict(zip(rng.sample(range(0, count, 2), 3), ("error", "error", "poison")))
+    want = set()
+    events = []
+
+    # Writes of one to four lines, one COMP error each in three of them
+    for index in range(count):
+        addr = write_base + index * 0x400
+        lines = rng.randint(1, 4)
+        awid = rng.randrange(8)
+        if index in comp_errors:
+            line = line_of(addr) + rng.randrange(lines)
+            home.inject(line, "comp_error")
+            ctl.ref.plan_write(addr, RESP_SLVERR, commit=True)
+            want.add(("comp", awid, line))
+        relaxed = bool(ctl.env.relaxed_en) and rng.random() < 0.3
+        events.append(ctl.write_nowait(addr, ctl.data(lines * LINE_BYTES), awid, relaxed))
+
+        # Reads of fresh lines, which may fail, and of lines written before
+        arid = rng.randrange(8)
+        if index % 2 == 0:
+            read_addr = read_base + index * 0x1000
+            action = read_faults.get(index)
+            if action:
+                home.inject(line_of(read_addr), action, read=True)
+                ctl.ref.plan_read(read_addr, RESP_SLVERR, "zero" if action == "error" else "home")
+                want.add((action, arid, line_of(read_addr)))
+            events.append(ctl.read_nowait(read_addr, LINE_BYTES, arid))
+        else:
+            events.append(ctl.read_nowait(write_base + rng.randrange(index) * 0x400,
+                                          2 * LINE_BYTES, arid))
+    for event in events:
+        await ctl.wait_resp(event, 20_000, "traffic with errors")
+    await ctl.cycles(10)
+
+    # One log entry per error, no overflow
+    check(ctl.irq() == 1, "irq_o low with FABRIC set")
+    await ctl.expect("ERR_STATUS", ERR_BIT["FABRIC"] | ERR_BIT["POISON"])
+    await ctl.expect("ERR_LOG_COUNT", len(want))
+    expected = set()
+    for kind, axi_id, line in want:
+        if kind == "comp":
+            expected.add((ERR_TYPE["FABRIC"], axi_id, home.commit_of(line)[0]["tag"], line * LINE_BYTES))
+        else:
+            expected.add((ERR_TYPE["FABRIC" if kind == "error" else "POISON"], axi_id,
+                          home.tag_of(line, read=True), line * LINE_BYTES))
+    seen = set()
+    for _ in range(len(want)):
+        entry = await ctl.pop_log()
+        seen.add((entry["type"], entry["id"], entry["tag"], entry["addr"]))
+    check(seen == expected, f"log holds {sorted(seen)}, expected {sorted(expected)}")
+    check(home.stats["retries"] > 0 and home.stats["snoops"] > 0, "no retries or snoops happened")
+    await ctl.finish()
+
+
 # ============================================================================
 # Containment
 # ============================================================================

@@ -47,6 +47,7 @@ SMALL_TESTS = [
     "test_timeout_while_retried",
     "test_error_log_overflow",
     "test_error_log_same_cycle",
+    "test_errors_under_traffic",
     "test_contain_clear_with_writes_waiting",
     "test_read_after_contain_clear",
     "test_contain_retried_line",
@@ -70,7 +71,8 @@ CASES = (
     + [("test_error_on_write_grant", "small_no_relaxed", 33),
        ("test_retry_limit_and_reissue", "small_no_merge", 34),
        ("test_late_response_after_timeout", "small_no_merge", 36),
-       ("test_reset_under_traffic", "default", 35)]
+       ("test_reset_under_traffic", "default", 35),
+       ("test_errors_under_traffic", "default", 37)]
 )
 
 # Failing cases accepted for now, each with its reason
