@@ -128,10 +128,6 @@ KNOWN_ISSUES = {
         "stops (a dropped grant without merging retires failed as expected)",
     "order-random_traffic-101":
         "hangs on a line that failed after a snoop dropped its merging grant",
-    "snoop-snoop_meets_retire-301":
-        "a snoop whose lookup meets the retire event of its line queries the retired tracker a cycle later",
-    "snoop-random_snoops-301":
-        "hits the snoop that meets a retire event and queries the retired tracker",
 }
 
 
