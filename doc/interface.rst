@@ -541,9 +541,11 @@ record never ends because its tracker retired.
 * ``ERROR`` arrives, or the retry limit is passed, while it holds no grant.
 * It retires without fabric traffic (all-zero mask, rejected burst, or failed
   before its request was sent), once its predecessor has ended.
-* It has failed or timed out, holds no grant and has no request outstanding,
-  once its predecessor has ended. This covers a retried line that containment
-  fails.
+* It has failed or timed out, holds no grant and has no request outstanding
+  or retried, once its predecessor has ended. A retried line that fails or
+  times out keeps its record until its reissue, spends the reissue on a
+  credited request and discards the answer (a ``GRANT`` is answered with
+  ``CANCEL``), so the credit grant is never lost.
 * The late response to its timed-out request or commit arrives. A late
   ``GRANT`` or ``GRANT_DATA`` is answered with ``CANCEL`` first.
 
@@ -982,7 +984,7 @@ test_full_empty_full_same_line         full, all-zero-strobe and full writes to 
 test_error_then_same_line_write        ``ERROR``, retry limit and timeout, each followed by a write to the same line                          the second write commits
 test_contain_clear_with_writes_waiting fail a strict write, clear containment while older strict writes and reads wait                        window outcome of section 8.3
 test_relaxed_fail_then_strict_flag     a relaxed write fails, a strict flag write follows                                                     the flag gets SLVERR and is not committed
-test_contain_retried_line              containment fails a line waiting for a credit grant                                                    its record ends, the credit grant goes back as ``CRD_RETURN``
+test_contain_retried_line              containment fails a line waiting for a credit grant                                                    its reissue is sent credited, the ``GRANT`` is answered with ``CANCEL``, its record ends
 test_read_after_contain_clear          reads after the clear with no new strict write                                                         OKAY
 test_fixed_write_then_read             FIXED write then a read                                                                                B SLVERR, the read completes
 test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change nothing
