@@ -135,6 +135,7 @@ module agl_wr_order_fv
   // ==========================================================================
   // Kept from the inputs alone: allocation, line close, grant, merge,
   // failure and snoop decisions, and the retire events seen at the output.
+  // Here merging means a merge done is owed, which a drop does not cancel.
 
   shadow_state_e                                    shadow_q   [WR_TRACKERS];
   logic          [WR_TRACKERS-1:0]                  strict_q;
@@ -348,16 +349,21 @@ module agl_wr_order_fv
     end
   end
 
-  // bounded head commit: a granted, merged head with DAT.O credit in every
-  // cycle retires within HEAD_BOUND cycles. At four trackers the worst case
-  // is three forced commits of younger relaxed lines, one cycle locked out
-  // by a snoop on the head itself, then select and two pipeline stages, so
-  // 7 is the smallest bound that holds.
+  // bounded head commit: a head that is granted and merged, or holds no
+  // grant and is failed or empty, retires within HEAD_BOUND cycles while
+  // DAT.O has credit in every cycle. A failed head counts even while the
+  // done of a merge that a drop abandoned is still owed. At four trackers
+  // the worst case is three forced commits of younger relaxed lines, one
+  // cycle locked out by a snoop on the head itself, then select and two
+  // pipeline stages, so 7 is the smallest bound that holds.
+  logic                   head_ready;
   logic                   head_waiting;
   logic [COUNT_WIDTH-1:0] head_wait_q;
 
-  assign head_waiting = head_valid && granted_q[head_idx] && !merging_q[head_idx] &&
-                        dato_credit_i && !(retire_valid && (retire_idx == head_idx));
+  assign head_ready = granted_q[head_idx] ? !merging_q[head_idx] :
+                                            (failed_q[head_idx] || empty_q[head_idx]);
+  assign head_waiting = head_valid && head_ready && dato_credit_i &&
+                        !(retire_valid && (retire_idx == head_idx));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !head_waiting) begin
@@ -403,6 +409,7 @@ module agl_wr_order_fv
       cover (snp_query_valid_i && query_busy);
       cover (snp_query_valid_i && snp_drop_i && strict_q[query_idx]);
       cover (head_wait_q == COUNT_WIDTH'(3));
+      cover (retire_valid && failed_q[retire_idx] && merging_q[retire_idx]);
     end
   end
 

@@ -164,8 +164,11 @@ module agl_wr_order
   // Next state
   // --------------------------------------------------------------------------
   // A drop in the same cycle as a grant wins, because the snoop unit has
-  // already answered CANCELLED for that grant. A merge started by the grant
-  // still runs, so merging is kept until its done event.
+  // already answered CANCELLED for that grant. A drop also clears merging,
+  // so a line that fails after the drop retires without waiting for a merge.
+  // The done of the abandoned merge still follows within two cycles and is
+  // ignored. No new grant can come first, because the home holds the
+  // re-request until it has the CANCELLED response.
 
   always_comb begin
     strict_d   = strict_q;
@@ -206,7 +209,7 @@ module agl_wr_order
         state_d[i]   = TRK_GRANTED;
         merging_d[i] = grant_i.merging;
       end
-      if (merge_done_valid_i && (merge_idx == idx_t'(i))) begin
+      if (merge_done_valid_i && (merge_idx == idx_t'(i)) && merging_q[i]) begin
         merging_d[i] = 1'b0;
         merged_d[i]  = 1'b1;
         poison_d[i]  = merge_done_i.poison;
@@ -220,7 +223,8 @@ module agl_wr_order
       // snoop decision
       if (snp_query_valid_i && (query_idx == idx_t'(i))) begin
         if (snp_drop_i) begin
-          state_d[i] = TRK_WAIT;
+          state_d[i]   = TRK_WAIT;
+          merging_d[i] = 1'b0;
         end
         if (snp_force_i) begin
           forced_d[i] = 1'b1;
@@ -646,6 +650,8 @@ module agl_wr_order
   idx_t            ref_oldest_idx;
   int unsigned     reserved_q;
   trk_vec_t        uncommitted_next;
+  trk_vec_t        merge_owed_q;
+  trk_vec_t        granted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -666,6 +672,24 @@ module agl_wr_order
     end
   end
 
+  // Merges abandoned by a drop, whose done may still arrive
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_owed_q <= '0;
+    end else begin
+      if (merge_done_valid_i) begin
+        merge_owed_q[merge_idx] <= 1'b0;
+      end
+      if (snp_query_valid_i && snp_drop_i &&
+          (merging_q[query_idx] || (grant_valid_i && (grant_idx == query_idx) && grant_i.merging))) begin
+        merge_owed_q[query_idx] <= !(merge_done_valid_i && (merge_idx == query_idx));
+      end
+      if (line_valid_i) begin
+        merge_owed_q[line_idx] <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     ref_oldest_valid = 1'b0;
     ref_oldest_idx   = '0;
@@ -678,6 +702,7 @@ module agl_wr_order
     end
     for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
       uncommitted_next[i] = (state_d[i] == TRK_WAIT) || (state_d[i] == TRK_GRANTED);
+      granted[i]          = (state_q[i] == TRK_GRANTED);
     end
   end
 
@@ -738,7 +763,12 @@ module agl_wr_order
 
   // inputs from the snoop unit and the merge engine
   `AGL_ASSERT(a_grant_waiting, grant_valid_i |-> (state_q[grant_idx] == TRK_WAIT))
-  `AGL_ASSERT(a_merge_done_merging, merge_done_valid_i |-> merging_q[merge_idx])
+  `AGL_ASSERT(a_merge_done_expected,
+              merge_done_valid_i |-> (merging_q[merge_idx] || merge_owed_q[merge_idx]))
+  `AGL_ASSERT(a_merging_granted, (merging_q & ~granted) == '0)
+  `AGL_ASSERT(
+      a_failed_head_ready,
+      (head_valid && failed_q[head_idx] && (state_q[head_idx] == TRK_WAIT)) |-> ready[head_idx])
   `AGL_ASSERT(a_fail_waiting, fail_valid_i |-> (state_q[fail_idx] == TRK_WAIT))
   `AGL_ASSERT(a_force_eligible, snp_force_i |-> (snp_query_valid_i && snp_query_eligible_o))
   `AGL_ASSERT(a_drop_idle,
