@@ -123,11 +123,9 @@ CASES = (
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
-    "order-merging_drop_then_fail-101":
-        "a partial head line whose merging grant a snoop dropped, then failed, never retires, so the stream "
-        "stops (a dropped grant without merging retires failed as expected)",
     "order-random_traffic-101":
-        "hangs on a line that failed after a snoop dropped its merging grant",
+        "passes every reference check but misses its own coverage goal: the seed gives 2 forced commits "
+        "where the test asks for at least 5",
 }
 
 
