@@ -28,8 +28,11 @@ export SDC_FILE            = $(AGL_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export VERILOG_DEFINES     = -D AGL_RAM_MACROS
 
-# The 128-entry age matrix unrolls past the front end's default loop limit
-export SYNTH_SLANG_ARGS    = --unroll-limit=1000000
+# The 128-entry age matrix unrolls past the front end's default loop limit.
+# Arrays are kept as flops unless annotated, because every data RAM is an
+# explicit macro and the remaining tables (the line CAM among them) are read
+# in parallel.
+export SYNTH_SLANG_ARGS    = --unroll-limit=1000000 --no-implicit-memories
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
 

@@ -87,6 +87,7 @@ module agl_csr
   logic                      access_write;
   logic                      access_read;
   logic                      mapped;
+  logic [APB_ADDR_WIDTH-1:0] word_addr;
   logic [APB_DATA_WIDTH-1:0] read_data;
   logic [APB_DATA_WIDTH-1:0] byte_mask;
   logic [APB_DATA_WIDTH-1:0] write_data;
@@ -96,6 +97,8 @@ module agl_csr
   logic                      pslverr_q;
 
   assign access       = apb_psel_i && apb_penable_i && !pready_q;
+  // Registers are word wide, so PADDR[1:0] is ignored
+  assign word_addr    = {apb_paddr_i[APB_ADDR_WIDTH-1:2], 2'b00};
   assign access_write = access && apb_pwrite_i && mapped;
   assign access_read  = access && !apb_pwrite_i && mapped;
 
@@ -107,7 +110,7 @@ module agl_csr
   assign write_data = apb_pwdata_i & byte_mask;
 
   function automatic logic write_hit(logic [APB_ADDR_WIDTH-1:0] offset);
-    return access_write && (apb_paddr_i == offset);
+    return access_write && (word_addr == offset);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,7 +322,7 @@ module agl_csr
   always_comb begin
     mapped    = 1'b1;
     read_data = '0;
-    unique case (apb_paddr_i)
+    unique case (word_addr)
       REG_ID: read_data = ID_VALUE;
       REG_BUILD_CFG: read_data = BUILD_CFG_VALUE;
       REG_CTRL: read_data[CTRL_QUIESCE] = ctrl_quiesce_q;
