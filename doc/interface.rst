@@ -852,15 +852,15 @@ transfers.
 ------------------
 
 The grant, cancel, retry and snoop protocol is checked with rumur on a
-message model of two bridges, one home with two grant resources and three
-lines. Each lane is a queue. REQ.W, RSP.S and DAT.O are separate queues with
-no order between them. SNP and RSP.A (with ``GRANT_DATA``) from the home to
-one bridge share one ordered queue, which is the order that rule 3 needs. A
-message that its receiver does not expect in its current state is an error.
-The home follows section 3.6, and a phantom agent can read or write a line
-through it.
+message model of two bridges and one home. Each lane is a queue. REQ.W, RSP.S
+and DAT.O are separate queues with no order between them. SNP and RSP.A (with
+``GRANT_DATA``) from the home to one bridge share one ordered queue, which is
+the order that rule 3 needs. A message that its receiver does not expect in
+its current state is an error. The home follows section 3.6, and a phantom
+agent can read or write a line through it.
 
-The model checks the properties below in every reachable state, and checks
+The model checks the properties below in every reachable state. It also
+checks that no state other than the drained state is without a next step, and
 that the drained state stays reachable from every state, which finds both
 deadlock and livelock.
 
@@ -875,10 +875,36 @@ deadlock and livelock.
 * Without any error every write commits exactly once, and every record,
   credit grant and home resource is returned.
 
-The model runs in two configurations, because one configuration with every
-event exceeds five minutes. The base configuration has the phantom agent and a
-read. The fault configuration has one ``ERROR``, timeout or spurious
-``RETRY`` per run and one containment clear, and no phantom agent or read.
+One configuration with every event ran past five minutes, so the model is
+checked in the three configurations below. Each configuration enables a
+subset of the events at the smallest size at which its requests collide.
+The first write of bridge 0 goes to line 0 and that of bridge 1 to line 0 or
+1. Later writes may go to any line.
+
+========= ===== ========= ======= ===== ===============================================================================================================================================
+Run       Lines Resources Writes  DAT.O Events
+========= ===== ========= ======= ===== ===============================================================================================================================================
+msg_snoop 2     4         2 and 2 2     phantom read or write, relaxed or partial second write of bridge 0, snoops, cancel and head protection
+msg_retry 3     2         2 and 2 1     retries for lack of a resource, credit grants, home reclaim, retry limit, one ``ERROR`` and containment
+msg_fault 2     4         2 and 1 1     one ``ERROR``, timeout or ``RETRY`` with a resource free, late responses, containment and its clear, one read, relaxed second write of bridge 0
+========= ===== ========= ======= ===== ===============================================================================================================================================
+
+The columns give the lines, the home grant resources, the writes of bridge 0
+and of bridge 1, and the depth of DAT.O. Every other lane holds one message.
+With a resource for every write, the home of msg_snoop and msg_fault never
+retries for lack of a resource. The properties apply as listed below.
+
+================================== ========= ========== ==========
+Property                           msg_snoop msg_retry  msg_fault
+================================== ========= ========== ==========
+one live grant per line            checked   checked    checked
+strict order at the home           checked   checked    checked
+read freshness                     no read   no read    checked
+no lost dirty data, no stale copy  checked   no phantom no phantom
+merge over current grant data      checked   no merge   no merge
+exactly-once commit without errors checked   checked    checked
+deadlock, drained state reachable  checked   checked    checked
+================================== ========= ========== ==========
 
 12.2 Decisions made for the models
 ----------------------------------
@@ -900,6 +926,8 @@ specification.
   reads, because REQ.R and DAT.O are not ordered.
 * The home has at most one snoop outstanding per line and bridge, so the snoop
   tag can name the line's snoop.
+* A request from a bridge never tells the home that the bridge's snooped grant
+  has ended. Only the ``SNP_RSP``, ``COMMIT`` or ``CANCEL`` does.
 
 12.3 Pipeline model
 -------------------
@@ -920,48 +948,84 @@ are left to the message model.
 12.4 Results
 ------------
 
-The models are run by ``make model`` through the script beside them. The
-figures below were measured on a shared machine. Neither configuration of the
-message model finishes within five minutes yet, so its checks are undecided
-and the model must be cut further. An earlier, larger form of the base
-configuration found an error in the model's own read check, which had
-required a read of another line to wait for the home to apply a ``COMMIT``.
-The check now applies to the read's own line only.
+The models are run by ``make model`` through the script beside them. Each run
+uses two threads and is stopped at five minutes, and a stopped run fails. The
+verifier is built with deadlock detection and without symmetry reduction. The
+figures below were measured by ``make model`` on a shared machine, and the
+time is that of the check alone, without building the verifier.
 
-================================== ================================ =========== ========================================== =========================================
-Run                                States                           Rules fired Time                                       Result
-================================== ================================ =========== ========================================== =========================================
-message model, base configuration  6,050,000 explored, not finished 11,158,004  stopped at 300 s                           undecided, no error found before the stop
-message model, fault configuration 3,130,000 explored, not finished 10,419,949  stopped at 280 s, one thread, earlier form undecided, no error found before the stop
-pipeline model                     42,352                           157,912     5 s                                        pass
-================================== ================================ =========== ========================================== =========================================
+========= ========= =========== ===== ======
+Run       States    Rules fired Time  Result
+========= ========= =========== ===== ======
+msg_snoop 130,007   447,226     9 s   pass
+msg_retry 1,343,434 5,536,040   113 s pass
+msg_fault 885,858   3,111,964   57 s  pass
+pipe      42,352    157,912     3 s   pass
+========= ========= =========== ===== ======
 
-The message model leaves out the items below, to finish within five minutes.
+A snoop configuration that also held the read explored about 3.9 million
+states in 147 s, and its check that the drained state stays reachable then
+proved only a few thousand states per second. That run was stopped, and the
+read was moved to msg_fault. The read multiplies the state count about thirty
+times, because it can be accepted at any point of the write traffic.
+
+Every configuration leaves out the items below.
 
 * Every write is one line of its own AXI transaction, so B slots, bursts and
   zero-mask lines are absent.
-* Each bridge makes two writes. Only the second write of bridge 0 may be
-  relaxed or partial, and the first writes go to line 0 (bridge 0) and to
-  line 0 or 1 (bridge 1).
-* Only bridge 0 reads, once, from line 0 or 2, and the phantom agent acts once
-  on line 0.
-* Each lane holds one message, and link credits are the room in a lane.
+* Each bridge makes at most two writes. Only the second write of bridge 0 may
+  be relaxed or partial.
+* Only bridge 0 reads, once, from line 0 or the last line.
+* The phantom agent acts once, on line 0, and never evicts on its own. A grant
+  or read at the home writes back or invalidates its copy instead.
+* Each lane other than DAT.O in msg_snoop holds one message, and link credits
+  are the room in a lane.
 * The retry limit is one, ``COMP`` with error and poison are absent, and at
   most one fault and one containment clear occur per run.
+
+Each configuration also leaves out the items below, and another configuration
+checks them.
+
+========= ================================================================================================================================
+Run       Left out
+========= ================================================================================================================================
+msg_snoop reads, retries and credit grants, faults and containment
+msg_retry phantom agent, reads, relaxed and partial writes, timeouts and late responses, containment clear, DAT.O deeper than one
+msg_fault phantom agent, partial writes, resource shortage and reclaim, the retry limit, a second write of bridge 1, DAT.O deeper than one
+========= ================================================================================================================================
+
+Three combinations are checked in no configuration: a read together with the
+phantom agent, a read together with resource shortage, and a partial write
+together with any fault.
 
 12.5 Review faults in the models
 --------------------------------
 
-Each review fix was removed in a copy of a model to show that the model
-catches it. These copies are deliberate test faults and are not part of the
-product. The results are listed below.
+Each fix below was removed in a copy of a model to show that the model
+catches it. These copies are deliberate test bugs and are not part of the
+product. Each copy was run in the configuration named, and each failed with a
+counterexample. The trace length counts the rules fired after reset.
 
-========================================================= ======== =========================================================
-Fix removed                                               Model    Result
-========================================================= ======== =========================================================
-finding 1, drop a hit on a record that ends during lookup pipeline fails, a record waits on a freed record after five cycles
-findings 2, 3, 4 and 8, second review cases 2 and 4       message  copies written, not yet run
-========================================================= ======== =========================================================
+========================================================================= ========= ========================================== ===== ======================================
+Fix removed                                                               Run       Check that fails                           Trace Test
+========================================================================= ========= ========================================== ===== ======================================
+review finding 1, a lookup drops a hit on a record that ends during it    pipe      no wait on a free record                   5     test_lookup_hit_ends_in_second_cycle
+review finding 3, the home reclaims a resource for a credit grant         msg_retry deadlock                                   16    test_both_heads_retried_resources_held
+review finding 4, the home holds a request until the bridge's ``SNP_RSP`` msg_snoop one live grant per line                    17    test_rerequest_overtakes_cancelled
+review finding 8, a snoop drops a queued ``CANCEL``                       msg_fault ``CANCELLED`` for a grant that is not live 12    test_snoop_drops_queued_cancel
+second review case 17, a grant invalidates every other copy               msg_snoop no stale shared copy                       8     test_grant_with_phantom_shared_copy
+second review case 17, commits become visible in DAT.O order              msg_snoop strict order at the home                   14    test_two_commits_queued_on_dato
+second review case 19, a retried line failed by containment ends          msg_retry deadlock                                   29    test_contained_retry_ends_record
+========================================================================= ========= ========================================== ===== ======================================
+
+Removing the hold of finding 4 leaves the home to do something else with the
+early re-request. The copy takes the request as the end of the snooped grant
+and grants again. The copy for finding 8 answers ``CANCELLED`` and still sends
+the queued ``CANCEL``. The first copy for case 17 writes back a modified copy
+but leaves a shared copy valid, and the second applies the younger of two
+``COMMIT`` messages waiting on DAT.O first. The copy for case 19 leaves the
+contained line waiting for a credit grant, which skips it because its tracker
+has retired.
 
 13. Test Plan
 =============
@@ -994,3 +1058,18 @@ test_wrap_aliases_partial_write        WRAP burst returning to a line with a par
 test_read_behind_strict_under_snoops   a read behind a strict write to another line under heavy snooping                                      read waits for the write, no snoop over 24 cycles
 test_reset_under_traffic               reset in mid-traffic, then access in the first cycle after reset                                       no transfer in reset, clean restart
 ====================================== ====================================================================================================== =========================================================================
+
+The tests below follow the counterexamples of section 12.5, one test each,
+with the events in the order of the trace.
+
+====================================== ============================================================================================================================================= ==========================================================================
+Test                                   Stimulus                                                                                                                                      Check
+====================================== ============================================================================================================================================= ==========================================================================
+test_lookup_hit_ends_in_second_cycle   lines X, Y and X on three consecutive cycles, X's grant and a snoop of X in the fourth, X's ``COMP`` in the fifth                             the second X line requests and commits after the first, no hang
+test_both_heads_retried_resources_held two bridges, two home resources, each bridge writes line 0 and then another line, both younger writes are granted first                       both heads are retried, the home snoops a granted line, both streams drain
+test_rerequest_overtakes_cancelled     write line 0 then line 1, another agent requests line 1 after its grant, RSP.S held so the re-request reaches the home first                  no second grant before ``CANCELLED``, one owner of line 1
+test_snoop_drops_queued_cancel         a write to line 0 times out, its late grant arrives while REQ.W credits are zero, the other bridge requests line 0                            one ``CANCELLED`` and no ``CANCEL`` for the late grant
+test_grant_with_phantom_shared_copy    a phantom agent reads line 0, then a strict write to line 0 is granted and commits                                                            the phantom copy is invalidated before the grant
+test_two_commits_queued_on_dato        strict writes to line 1 and then line 0, both granted, both ``COMMIT`` messages on DAT.O before the home takes the first                      the home makes line 1 visible before line 0
+test_contained_retry_ends_record       the other bridge holds both resources, the first write gets ``ERROR``, the second is retried and containment fails it before its credit grant the record ends, ``CRD_RETURN`` is sent, the bridge drains
+====================================== ============================================================================================================================================= ==========================================================================
