@@ -75,9 +75,10 @@ check() {
     echo "$name: pass, $figures, $seconds s"
     return 0
   fi
-  local reason
-  reason=$(grep -m1 -E 'failed|deadlock|[Ee]rror:|liveness' "$log" | sed 's/^\s*//')
-  echo "$name: FAIL, ${reason:-no result in log}, ${figures:-no figures}, $seconds s, see $log"
+  local reason steps
+  reason=$(grep -A3 "error trace for the error" "$log" | grep -m1 -v -E 'error trace|^\s*$' | sed 's/^\s*//')
+  steps=$(grep -c -E '^Rule .* fired\.$' "$log")
+  echo "$name: FAIL, ${reason:-no result in log}, counterexample of $steps steps, ${figures:-no figures}, $seconds s, see $log"
   return 1
 }
 
