@@ -128,6 +128,8 @@ class Env:
         self.b_count = 0
         self.first_w = None
         self.first_ar = None
+        self.bridge_out = None
+        self.bridge_started = False
         self.trace = os.environ.get("AGL_TRACE") == "1"
         self.home.trace = self.trace
         for name in ("cocotb.agl_iocb_tb", "cocotb.apb_host", "cocotb.apb_host.apb"):
@@ -198,11 +200,25 @@ class Env:
             in_reset = not int(dut.rst_n.value)
             if not in_reset:
                 self._monitor()
-            self.home.step(self.cycle, in_reset)
+            self.home.step(self.cycle, self._home_in_reset(in_reset))
             if self.cycle > self.max_cycles:
                 msg = f"watchdog: test passed its limit of {self.max_cycles} cycles"
                 self.log.error(msg)
                 raise AssertionError(msg)
+
+    def _home_in_reset(self, bridge_in_reset):
+        skew = self.home.cfg.reset_skew
+        if bridge_in_reset:
+            self.bridge_out = None
+        elif self.bridge_out is None:
+            self.bridge_out = self.cycle
+        if skew > 0:
+            return bridge_in_reset or self.cycle < self.bridge_out + skew
+        if skew < 0 and not self.bridge_started:
+            # Only the first reset is skewed this way
+            self.bridge_started = self.bridge_out is not None
+            return self.cycle < RESET_CYCLES + skew
+        return bridge_in_reset
 
     def _monitor(self):
         dut = self.dut

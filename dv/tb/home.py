@@ -70,6 +70,10 @@ class HomeConfig:
     starve_until: int = 0
     slow_lines: dict = field(default_factory=dict)
     batch_lines: set = field(default_factory=set)
+    retry_lines: set = field(default_factory=set)
+    cancel_snoop_lines: set = field(default_factory=set)
+    dato_delay: int = 0
+    reset_skew: int = 0
 
 
 class HomeError(AssertionError):
@@ -180,7 +184,12 @@ class HomeNode:
                       "cancels": 0, "snoop_max": 0, "first_commit": None, "last_commit": None}
         self.commit_log = []
         self.commit_watch = {}
+        self.request_log = []
+        self.grant_log = []
+        self.read_log = []
+        self.received = {lane: 0 for lane in INBOUND}
         self.trace = False
+        self.driven = {}
         self.reset()
 
     def reset(self):
@@ -232,6 +241,10 @@ class HomeNode:
         if in_reset:
             if self.active:
                 self.reset()
+            # From random initial state the synchronized reset can start low, so the
+            # bridge's flops only take reset at the first edge and are checked after it
+            if cycle > 1:
+                self._check_quiet()
             self._drive_idle()
             return
         if not self.active:
@@ -258,6 +271,13 @@ class HomeNode:
         self._phantoms()
         self._drive()
 
+    def _check_quiet(self):
+        # A credit returned while this side is in reset is lost
+        dut = self.dut
+        for lane in ("snp", "rspa", "rspc", "dati"):
+            if int(getattr(dut, lane + "_crd").value):
+                self.fail(f"{lane} credit returned while the home is in reset")
+
     def _sample_credits(self):
         dut = self.dut
         for lane, handle in (("snp", dut.snp_crd), ("rspa", dut.rspa_crd),
@@ -283,6 +303,7 @@ class HomeNode:
         if self.given[lane] <= 0:
             self.fail(f"{lane} message sent without a credit")
         self.given[lane] -= 1
+        self.received[lane] += 1
         self.inbox[lane].append(self._capture(lane))
 
     def _capture(self, lane):
@@ -361,7 +382,7 @@ class HomeNode:
 
     def _process_dato(self):
         inbox = self.inbox["dato"]
-        while inbox:
+        while inbox and inbox[0]["cycle"] + self.cfg.dato_delay <= self.now:
             msg = inbox.popleft()
             self._consumed("dato")
             addr, tag, mask = msg["addr"], msg["tag"], msg["mask"]
@@ -426,6 +447,7 @@ class HomeNode:
                 continue
             self._consumed("reqw")
             if op in (REQ_GRANT_FULL, REQ_GRANT_PART):
+                self.request_log.append((self.now, addr, tag, msg["credited"]))
                 self._grant_request(msg, state)
             elif op == REQ_CANCEL:
                 grant = state.grant
@@ -454,6 +476,10 @@ class HomeNode:
         if state.grant is not None:
             self.fail(f"second request for line 0x{addr:x} (tag {tag:#x}) while tag "
                       f"{state.grant.tag:#x} is {state.grant.state}")
+        if not msg["credited"] and addr in self.cfg.retry_lines:
+            self.cfg.retry_lines.discard(addr)
+            self._retry(tag)
+            return
         if not msg["credited"] and self.rng.random() < self.cfg.retry_rate:
             self._retry(tag)
             return
@@ -505,8 +531,13 @@ class HomeNode:
 
             def sent(grant=grant, addr=addr):
                 grant.sent_cycle = self.now
+                self.grant_log.append((self.now, addr, grant.tag))
                 state = self.line(addr)
-                if self.rng.random() < self.cfg.same_cycle_snoop_rate:
+                if addr in self.cfg.cancel_snoop_lines:
+                    # Snooped once, by an agent that only reads the line
+                    self.cfg.cancel_snoop_lines.discard(addr)
+                    self._snoop(addr, grant, "reclaim")
+                elif self.rng.random() < self.cfg.same_cycle_snoop_rate:
                     self._snoop(addr, grant, "phantom")
                 elif self.rng.random() < self.cfg.grant_snoop_fraction:
                     self.order += 1
@@ -546,6 +577,7 @@ class HomeNode:
                 continue
             state = self.line(addr)
             state.reads.append(msg)
+            self.read_log.append((self.now, addr, tag, state.grant is not None and state.grant.state))
             self._serve_reads(addr, state)
 
     def _serve_reads(self, addr, state):
@@ -621,16 +653,19 @@ class HomeNode:
     # Outputs
     # ========================================================================
 
+    def _set(self, name, value):
+        # Writes through the simulator interface are slow, so unchanged levels are skipped
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            getattr(self.dut, name).value = value
+
     def _drive_idle(self):
-        dut = self.dut
-        dut.home_link_active.value = 0
-        for name in ("reqw_crd", "reqr_crd", "rsps_crd", "dato_crd",
+        for name in ("home_link_active", "reqw_crd", "reqr_crd", "rsps_crd", "dato_crd",
                      "snp_valid", "rspa_valid", "rspc_valid", "dati_valid"):
-            getattr(dut, name).value = 0
+            self._set(name, 0)
 
     def _drive(self):
-        dut = self.dut
-        dut.home_link_active.value = int(self.now >= self.link_cycle)
+        self._set("home_link_active", int(self.now >= self.link_cycle))
 
         # Credit returns, one per lane per cycle
         for lane in INBOUND:
@@ -640,7 +675,7 @@ class HomeNode:
                 self.owed[lane] -= 1
                 self.given[lane] += 1
                 pulse = 1
-            getattr(dut, lane + "_crd").value = pulse
+            self._set(lane + "_crd", pulse)
 
         for lane in OUTBOUND:
             box = self.outbox[lane]
@@ -652,7 +687,7 @@ class HomeNode:
                 if on_send is not None:
                     on_send()
             else:
-                getattr(dut, lane + "_valid").value = 0
+                self._set(lane + "_valid", 0)
 
     def _put(self, lane, msg):
         dut = self.dut
@@ -676,7 +711,7 @@ class HomeNode:
             dut.dati_tag.value = tag
             dut.dati_poison.value = poison
             dut.dati_data.value = data
-        getattr(dut, lane + "_valid").value = 1
+        self._set(lane + "_valid", 1)
 
     # ========================================================================
     # End of test

@@ -85,6 +85,12 @@ CASES = (
        ("tb_random", "test_random_mixed", "small_no_relaxed", 14),
        ("tb_random", "test_phantom_dirty_lines_random", "small", 15),
        ("tb_random", "test_phantom_dirty_lines_random", "small_no_merge", 16)]
+    + [("tb_corner", name, "small", 41) for name in
+       ("test_reset_skew_credits", "test_reset_skew_home_late", "test_reset_skew_link_late",
+        "test_reset_skew_home_first")]
+    + [("tb_corner", name, build_name, 42) for build_name in ("small", "small_no_merge") for name in
+       ("test_head_retry_with_younger_grants", "test_wrap_aliases_partial_write",
+        "test_phantom_dirty_cancelled_grant", "test_read_same_line_races_commit")]
     + [("tb_perf", "test_write_throughput", "default", 21),
        ("tb_perf", "test_read_throughput", "default", 22),
        ("tb_perf", "test_mix_throughput_bursts", "default", 23),
