@@ -86,6 +86,11 @@ module agl_iocb_tb
   output logic                      irq,
   input  logic [NODE_WIDTH-1:0]     node_id,
 
+  // Handshake summaries for the per-cycle monitor
+  output logic [4:0]                axi_fire,
+  output logic [3:0]                bridge_crd,
+  output logic [3:0]                bridge_valid,
+
   // Link state
   output logic                      bridge_link_active,
   input  logic                      home_link_active,
@@ -201,6 +206,20 @@ module agl_iocb_tb
   assign dati_msg.tag    = dati_tag;
   assign dati_msg.poison = dati_poison;
   assign dati_msg.data   = dati_data;
+
+  // ==========================================================================
+  // Handshake summaries
+  // ==========================================================================
+  // One read per cycle from Python instead of one per signal
+
+  assign axi_fire = {s_axi_rvalid & s_axi_rready,
+                     s_axi_bvalid & s_axi_bready,
+                     s_axi_arvalid & s_axi_arready,
+                     s_axi_wvalid & s_axi_wready,
+                     s_axi_awvalid & s_axi_awready};
+
+  assign bridge_crd   = {dati_crd, rspc_crd, rspa_crd, snp_crd};
+  assign bridge_valid = {dato_valid, rsps_valid, reqr_valid, reqw_valid};
 
   // ==========================================================================
   // Bridge

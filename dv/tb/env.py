@@ -24,6 +24,13 @@ CLOCK_NS = 2
 NODE_ID = 0x5A
 RESET_CYCLES = 8
 
+# Bits of the testbench's axi_fire summary
+FIRE_AW = 1
+FIRE_W = 2
+FIRE_AR = 4
+FIRE_B = 8
+FIRE_R = 16
+
 
 def pause_pattern(rng, busy):
     """Endless ready pattern, low with probability `busy`."""
@@ -111,6 +118,7 @@ class RawWriter:
 class Env:
     def __init__(self, dut, seed=1, home=None, writer="master", max_cycles=200_000):
         self.dut = dut
+        self.axi_fire = dut.axi_fire
         self.seed = seed
         self.rng = random.Random(seed)
         self.log = logging.getLogger("cocotb.env")
@@ -193,11 +201,12 @@ class Env:
     # Per-cycle sampling
     async def _cycles(self):
         dut = self.dut
+        reset = dut.rst_n
         edge = RisingEdge(dut.clk)
         while True:
             await edge
             self.cycle += 1
-            in_reset = not int(dut.rst_n.value)
+            in_reset = not int(reset.value)
             if not in_reset:
                 self._monitor()
             self.home.step(self.cycle, self._home_in_reset(in_reset))
@@ -221,22 +230,25 @@ class Env:
         return bridge_in_reset
 
     def _monitor(self):
+        fire = int(self.axi_fire.value)
+        if not fire:
+            return
         dut = self.dut
         ref = self.ref
         cycle = self.cycle
-        if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
+        if fire & FIRE_AW:
             txn = ref.accept_aw(int(dut.s_axi_awid.value), int(dut.s_axi_awaddr.value),
                           int(dut.s_axi_awlen.value), int(dut.s_axi_awsize.value),
                           int(dut.s_axi_awburst.value), int(dut.s_axi_awlock.value),
                           int(dut.s_axi_awuser.value), cycle)
             if self.trace:
                 self.log.info("cycle %d: AW %s", cycle, txn)
-        if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
+        if fire & FIRE_W:
             if self.first_w is None:
                 self.first_w = cycle
             ref.accept_w(dut.s_axi_wdata.value.to_unsigned(), int(dut.s_axi_wstrb.value),
                          int(dut.s_axi_wlast.value), cycle)
-        if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+        if fire & FIRE_AR:
             if self.first_ar is None:
                 self.first_ar = cycle
             txn = ref.accept_ar(int(dut.s_axi_arid.value), int(dut.s_axi_araddr.value),
@@ -244,10 +256,10 @@ class Env:
                                 int(dut.s_axi_arburst.value), cycle)
             if self.trace:
                 self.log.info("cycle %d: AR %s", cycle, txn)
-        if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
+        if fire & FIRE_B:
             self.b_count += 1
             ref.on_b(int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value), cycle)
-        if int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value):
+        if fire & FIRE_R:
             self.r_beats += 1
             if self.first_r is None:
                 self.first_r = cycle

@@ -45,6 +45,10 @@ INBOUND = ("reqw", "reqr", "rsps", "dato")
 # SNP drives last, so a snoop can leave in the cycle of its grant
 OUTBOUND = ("rspa", "rspc", "dati", "snp")
 
+# Bit positions in the testbench's bridge_valid and bridge_crd summaries
+VALID_BITS = {"reqw": 1, "reqr": 2, "rsps": 4, "dato": 8}
+CRD_BITS = {"snp": 1, "rspa": 2, "rspc": 4, "dati": 8}
+
 
 @dataclass
 class HomeConfig:
@@ -189,6 +193,8 @@ class HomeNode:
         self.read_log = []
         self.received = {lane: 0 for lane in INBOUND}
         self.trace = False
+        self.bridge_crd = dut.bridge_crd
+        self.bridge_valid = dut.bridge_valid
         self.driven = {}
         self.reset()
 
@@ -253,10 +259,11 @@ class HomeNode:
 
         dut = self.dut
         self._sample_credits()
-        self._sample_lane("rsps", dut.rsps_valid)
-        self._sample_lane("dato", dut.dato_valid)
-        self._sample_lane("reqw", dut.reqw_valid)
-        self._sample_lane("reqr", dut.reqr_valid)
+        valid = int(self.bridge_valid.value)
+        if valid:
+            for lane in ("rsps", "dato", "reqw", "reqr"):
+                if valid & VALID_BITS[lane]:
+                    self._sample_lane(lane)
 
         if not self.link_seen and int(dut.bridge_link_active.value):
             self.link_seen = True
@@ -273,16 +280,15 @@ class HomeNode:
 
     def _check_quiet(self):
         # A credit returned while this side is in reset is lost
-        dut = self.dut
-        for lane in ("snp", "rspa", "rspc", "dati"):
-            if int(getattr(dut, lane + "_crd").value):
+        pulses = int(self.bridge_crd.value)
+        for lane in OUTBOUND:
+            if pulses & CRD_BITS[lane]:
                 self.fail(f"{lane} credit returned while the home is in reset")
 
     def _sample_credits(self):
-        dut = self.dut
-        for lane, handle in (("snp", dut.snp_crd), ("rspa", dut.rspa_crd),
-                             ("rspc", dut.rspc_crd), ("dati", dut.dati_crd)):
-            if int(handle.value):
+        pulses = int(self.bridge_crd.value)
+        for lane in OUTBOUND if pulses else ():
+            if pulses & CRD_BITS[lane]:
                 if self.link_cycle is None or self.now < self.link_cycle + 2:
                     self.fail(f"{lane} credit returned before the bridge could see link-active")
                 self.credits[lane] += 1
@@ -297,9 +303,7 @@ class HomeNode:
             if waiting and self.now - waiting[0] > CREDIT_RETURN_BOUND:
                 self.fail(f"{lane} credit for the message sent in cycle {waiting[0]} not returned")
 
-    def _sample_lane(self, lane, valid):
-        if not int(valid.value):
-            return
+    def _sample_lane(self, lane):
         if self.given[lane] <= 0:
             self.fail(f"{lane} message sent without a credit")
         self.given[lane] -= 1

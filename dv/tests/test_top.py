@@ -126,6 +126,10 @@ def build(name):
     listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources)
     listing += f"\nwaves {os.environ.get('WAVES', '0')}\n"
     if binary.exists() and stamp.exists() and stamp.read_text() == listing:
+        # runner.test() needs the source lists that runner.build() would have set
+        runner._set_verilog_sources([TB_DIR / "agl_iocb_tb.sv"])
+        runner._set_vhdl_sources([])
+        runner._set_sources([])
         return runner
     build_args = [
         "--assert",
@@ -155,6 +159,9 @@ def run(module, testcase, build_name, seed):
         if path not in sys.path:
             sys.path.insert(0, path)
     params = BUILDS[build_name]
+
+    # The simulator inherits this process's copy, which another runner may have set
+    os.environ["AGL_BUILD_PARAMS"] = json.dumps(params)
     test_dir = BUILD_DIR / build_name / "runs" / f"{testcase}_{seed}"
     results = test_dir / "results.xml"
     if results.exists():
