@@ -2,8 +2,6 @@
 # test_control.py : pytest runner for the control and error tests
 # ============================================================================
 
-import json
-import os
 import sys
 from pathlib import Path
 
@@ -76,14 +74,7 @@ CASES = (
 )
 
 # Failing cases accepted for now, each with its reason
-PADDR_LOW_BITS = "an APB read of SCRATCH at byte offset 2 returns PSLVERR, but PADDR bits 1:0 are ignored"
-KNOWN_ISSUES = {
-    "test_registers_access-small-31":            PADDR_LOW_BITS,
-    "test_registers_access-default-32":          PADDR_LOW_BITS,
-    "test_registers_access-small_no_merge-32":   PADDR_LOW_BITS,
-    "test_registers_access-small_no_relaxed-32": PADDR_LOW_BITS,
-    "test_quiesce_with_aw_waiting-small-31":     "while quiesce blocks AW, a W beat of the next AW is taken before that AW",
-}
+KNOWN_ISSUES = {}
 
 
 def case_id(case):
@@ -95,8 +86,8 @@ def case_id(case):
 def test_control(case):
     name, build_name, seed = case
 
-    # BUILD_CFG is checked against this, which the simulator inherits
-    os.environ["AGL_BUILD_PARAMS"] = json.dumps(BUILDS[build_name])
+    # The shared run helper hands the build parameters to the simulator, so
+    # nothing is left in this process's environment for later test files
     prepare(build_name)
     results = run("tb_control", name, build_name, seed)
     problem = failure(results, name)

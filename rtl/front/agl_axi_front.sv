@@ -157,13 +157,31 @@ module agl_axi_front
   // W acceptance
   // ==========================================================================
 
-  logic     w_skid_ready;
-  logic     w_valid;
-  logic     w_fire;
-  w_entry_t w_in;
-  w_entry_t w_head;
+  localparam int unsigned OWED_WIDTH = BSLOT_WIDTH + 10;
 
-  assign s_axi_wready_o = w_skid_ready && rst_ni;
+  logic                  w_skid_ready;
+  logic                  w_valid;
+  logic                  w_fire;
+  logic                  w_gate;
+  logic                  w_port_fire;
+  logic [OWED_WIDTH-1:0] w_owed_q;
+  w_entry_t              w_in;
+  w_entry_t              w_head;
+
+  // A beat is taken only against an accepted AW, so W never runs ahead of a
+  // blocked AW during quiesce
+  assign w_gate         = rst_ni && (w_owed_q != '0);
+  assign s_axi_wready_o = w_skid_ready && w_gate;
+  assign w_port_fire    = s_axi_wvalid_i && s_axi_wready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_owed_q <= '0;
+    end else begin
+      w_owed_q <= w_owed_q + (aw_fire ? OWED_WIDTH'(s_axi_awlen_i) + OWED_WIDTH'(1) : '0) -
+                  OWED_WIDTH'(w_port_fire);
+    end
+  end
 
   assign w_in.data = s_axi_wdata_i;
   assign w_in.strb = s_axi_wstrb_i;
@@ -174,7 +192,7 @@ module agl_axi_front
   ) u_w_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(s_axi_wvalid_i && rst_ni),
+      .valid_i(s_axi_wvalid_i && w_gate),
       .ready_o(w_skid_ready),
       .data_i (w_in),
       .valid_o(w_valid),
