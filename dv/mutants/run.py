@@ -31,7 +31,7 @@ CONTROL = "dv/tests/test_control.py -k 'small-31'"
 UNIT_TESTS = {
     "order":  ["dv/unit/test_units.py -k order", TOP_SMALL],
     "snoop":  ["dv/unit/test_units.py -k snoop", TOP_SMALL],
-    "read":   ["dv/unit/test_units.py -k rob", TOP_SMALL],
+    "read":   ["dv/unit/test_units.py -k rob", TOP_SMALL, CONTROL],
     "front":  [TOP_SMALL],
     "fabric": [TOP_SMALL, CONTROL],
     "merge":  [TOP_SMALL],
