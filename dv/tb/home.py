@@ -78,6 +78,7 @@ class HomeConfig:
     cancel_snoop_lines: set = field(default_factory=set)
     dato_delay: int = 0
     reset_skew: int = 0
+    grant_resources: int = 0
 
 
 class HomeError(AssertionError):
@@ -185,12 +186,14 @@ class HomeNode:
         self.log = log
         self.history = History(seed)
         self.stats = {"grants": 0, "commits": 0, "reads": 0, "snoops": 0, "retries": 0, "held": 0,
-                      "cancels": 0, "snoop_max": 0, "first_commit": None, "last_commit": None}
+                      "cancels": 0, "snoop_max": 0, "first_commit": None, "last_commit": None,
+                      "reclaims": 0}
         self.commit_log = []
         self.commit_watch = {}
         self.request_log = []
         self.grant_log = []
         self.read_log = []
+        self.dato_log = []
         self.received = {lane: 0 for lane in INBOUND}
         self.trace = False
         self.bridge_crd = dut.bridge_crd
@@ -213,6 +216,10 @@ class HomeNode:
         self.snoops = {}
         self.next_stag = 0
         self.crd_tokens = 0
+        self.live_grants = set()
+        self.reclaimed = {}
+        self.credits_owed = 0
+        self.reserved = 0
         self.link_cycle = None
         self.link_seen = False
         self.order = 0
@@ -408,6 +415,7 @@ class HomeNode:
                                       len(self.history.versions(addr)), self.now)
             self.history.write(addr, image, "commit", line)
             self.commit_log.append((self.now, addr, tag))
+            self.dato_log.append((msg["cycle"], self.now, addr))
             watcher = self.commit_watch.pop(addr, None)
             if watcher is not None:
                 watcher.set()
@@ -422,6 +430,7 @@ class HomeNode:
 
             def completed(addr=addr, grant=grant, line=line):
                 state = self.line(addr)
+                self.live_grants.discard(grant)
                 if state.grant is grant:
                     state.grant = None
                 self.ref.on_comp(line, self.now)
@@ -461,6 +470,8 @@ class HomeNode:
                 self._end_grant(addr, state)
             elif op == REQ_CRD_RETURN:
                 self._spend_token("CRD_RETURN")
+                if self.cfg.grant_resources:
+                    self.reserved -= 1
             else:
                 self.fail(f"REQ.W opcode {op}")
         inbox.extend(kept)
@@ -471,6 +482,8 @@ class HomeNode:
             self.fail(f"grant request for line 0x{addr:x} carries read tag {tag:#x}")
         if msg["credited"]:
             self._spend_token("credited request")
+            if self.cfg.grant_resources:
+                self.reserved -= 1
         requester = self.ref.requester(addr)
         if requester is None or not requester.closed:
             self.fail(f"grant request for line 0x{addr:x} tag {tag:#x} with no closed line waiting")
@@ -480,6 +493,20 @@ class HomeNode:
         if state.grant is not None:
             self.fail(f"second request for line 0x{addr:x} (tag {tag:#x}) while tag "
                       f"{state.grant.tag:#x} is {state.grant.state}")
+        limit = self.cfg.grant_resources
+        if limit and not msg["credited"] and (
+                addr in self.cfg.retry_lines or self.credits_owed
+                or len(self.live_grants) + self.reserved >= limit):
+            # Limited resources: the credit grant waits for a free one
+            self.cfg.retry_lines.discard(addr)
+            self.stats["retries"] += 1
+
+            def owe():
+                self.credits_owed += 1
+
+            # The credit grant is owed once the RETRY has left, so it can never pass it
+            self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_RETRY, tag), owe)
+            return
         if not msg["credited"] and addr in self.cfg.retry_lines:
             self.cfg.retry_lines.discard(addr)
             self._retry(tag)
@@ -492,6 +519,7 @@ class HomeNode:
             return
         grant = Grant(tag, msg["op"], self.now)
         state.grant = grant
+        self.live_grants.add(grant)
         delay = self.cfg.slow_lines.get(addr)
         ready = self.now + (self.latency(self.cfg.grant_latency) if delay is None else delay)
         if addr in self.cfg.batch_lines:
@@ -557,6 +585,7 @@ class HomeNode:
                 self.post("rspa", 0, ("rspa", RSPA_GRANT, grant.tag), sent)
 
     def _end_grant(self, addr, state):
+        self.live_grants.discard(state.grant)
         state.grant = None
         self._serve_reads(addr, state)
 
@@ -631,8 +660,32 @@ class HomeNode:
             self.history.write(addr, state.phantom, "phantom", state.phantom)
             state.phantom = None
 
+    def _reclaim(self):
+        limit = self.cfg.grant_resources
+        while self.credits_owed and len(self.live_grants) + self.reserved < limit:
+            self.credits_owed -= 1
+            self.reserved += 1
+
+            def token():
+                self.crd_tokens += 1
+
+            self.post("rspa", 0, ("rspa", RSPA_CRD_GRANT, 0), token)
+        if not self.credits_owed or any(snoop.reason == "reclaim" for snoop in self.snoops.values()):
+            return
+        # The line reclaimed least often goes first, so no line passes the retry limit
+        granted = sorted((-self.reclaimed.get(addr, 0), addr) for addr, state in self.lines.items()
+                         if state.grant is not None and state.grant.state == "granted"
+                         and state.grant.sent_cycle is not None and state.snoop is None)
+        if granted:
+            addr = granted[-1][1]
+            self.reclaimed[addr] = self.reclaimed.get(addr, 0) + 1
+            self.stats["reclaims"] += 1
+            self._snoop(addr, self.lines[addr].grant, "reclaim")
+
     def _phantoms(self):
         cfg = self.cfg
+        if cfg.grant_resources:
+            self._reclaim()
         queue = self.snoop_queue
         while queue and queue[0][0] <= self.now:
             _, _, addr, grant = heapq.heappop(queue)

@@ -147,6 +147,42 @@ async def test_head_retry_with_younger_grants(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def test_head_retry_resource_reclaim(dut):
+    region = BASE + 0x48 * PAGE
+    head = region // LINE_BYTES
+    count = 6
+    home = HomeConfig(grant_latency=(10, 20), retry_latency=(2, 4), grant_resources=2,
+                      retry_lines={head})
+    env = await start(dut, home=home, max_cycles=20_000)
+
+    data = [env.rng.randbytes(LINE_BYTES) for _ in range(count)]
+    writes = [env.write_nowait(region + index * LINE_BYTES, data[index], awid=index % 3)
+              for index in range(count)]
+    for event in writes:
+        await event.wait()
+    await env.drain()
+
+    # Two younger lines held both resources, so one was snooped back for the head
+    stats = env.home.stats
+    expect(stats["reclaims"] >= 1, "the home never had to reclaim a resource")
+    expect(stats["cancels"] >= 1, "no younger grant was cancelled to free a resource")
+    credited = [addr for _, addr, _, flag in env.home.request_log if flag]
+    expect(credited and credited[0] == head,
+           f"first credited reissue went to line {credited[:1]}, expected the head 0x{head:x}")
+
+    order = []
+    for index in range(count):
+        cycles = commits_to(env, head + index)
+        expect(len(cycles) == 1, f"line {index} committed {len(cycles)} times")
+        order.append(cycles[0])
+    expect(order == sorted(order), f"commit cycles {order} are not in acceptance order")
+    for index in range(count):
+        got = await read_line(env, region + index * LINE_BYTES, 4)
+        expect(got == data[index], f"line {index} read back other data")
+    await env.finish()
+
+
 # ============================================================================
 # WRAP burst over a partial write in flight
 # ============================================================================
@@ -272,4 +308,95 @@ async def test_read_same_line_races_commit(dut):
             raced += 1
         await write.wait()
     expect(raced >= 4, f"the READ overtook the delayed COMMIT in only {raced} of 8 rounds")
+    await env.finish()
+
+
+# ============================================================================
+# Model counterexamples
+# ============================================================================
+
+@cocotb.test()
+async def test_lookup_hit_ends_in_second_cycle(dut):
+    home = HomeConfig(same_cycle_snoop_rate=1.0)
+    env = await start(dut, writer="raw", home=home, max_cycles=40_000)
+    region = BASE + 0x80 * PAGE
+    rounds = 0
+
+    # Sweep grant and COMP latency so the first line's COMP meets the third line's lookup
+    for grant in range(0, 7):
+        for comp in range(0, 4):
+            env.home.cfg.grant_latency = (grant, grant)
+            env.home.cfg.comp_latency = (comp, comp)
+            first = region + rounds * 4 * LINE_BYTES
+            other = first + LINE_BYTES
+            pending = []
+            for awid, addr in ((1, first), (2, other), (3, first)):
+                body = env.beats_for(addr, 0, 6, BURST_INCR)
+                pending.append(env.raw_write(awid, addr, 0, 6, BURST_INCR, body))
+            for done in pending:
+                resp = await done.wait()
+                expect(resp == RESP_OKAY, f"grant {grant}, COMP {comp}: write answered {resp}")
+            line = first // LINE_BYTES
+            expect(len(commits_to(env, line)) == 2,
+                   f"grant {grant}, COMP {comp}: line X committed {len(commits_to(env, line))} times")
+            expect(len(commits_to(env, line + 1)) == 1, f"grant {grant}, COMP {comp}: line Y did not commit once")
+            rounds += 1
+    expect(env.home.stats["snoops"] >= rounds, "grants were not snooped in their own cycle")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_rerequest_overtakes_cancelled(dut):
+    region = BASE + 0x90 * PAGE
+    first = region // LINE_BYTES
+    second = first + 1
+    release = 300
+    home = HomeConfig(grant_latency=(10, 10), slow_lines={first: 500}, cancel_snoop_lines={second},
+                      starve={"rsps"}, starve_until=release)
+    env = await start(dut, home=home, max_cycles=20_000)
+
+    data = [env.rng.randbytes(LINE_BYTES) for _ in range(2)]
+    writes = [env.write_nowait(region + index * LINE_BYTES, data[index], awid=index)
+              for index in range(2)]
+    for event in writes:
+        await event.wait()
+    await env.drain()
+
+    # The home model fails a request that finds the line still granted
+    stats = env.home.stats
+    expect(stats["cancels"] >= 1, "the snoop of line 1 cancelled nothing")
+    expect(stats["held"] >= 1, "the re-request did not reach the home before CANCELLED")
+    grants = [cycle for cycle, addr, _ in env.home.grant_log if addr == second]
+    expect(len(grants) >= 2 and grants[1] > release,
+           f"line 1 grants at cycles {grants}, the second must follow CANCELLED after cycle {release}")
+    expect(commits_to(env, first)[0] < commits_to(env, second)[0], "line 1 committed before line 0")
+    for index in range(2):
+        got = await read_line(env, region + index * LINE_BYTES, 3)
+        expect(got == data[index], f"line {index} read back other data")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_two_commits_queued_on_dato(dut):
+    region = BASE + 0xA0 * PAGE
+    lines = {region // LINE_BYTES, region // LINE_BYTES + 1}
+    home = HomeConfig(grant_latency=(10, 10), batch_lines=lines, dato_delay=12)
+    env = await start(dut, home=home, max_cycles=20_000)
+
+    # Line 1 first, then line 0, granted in one cycle
+    data = [env.rng.randbytes(LINE_BYTES) for _ in range(2)]
+    writes = [env.write_nowait(region + LINE_BYTES, data[1], awid=1),
+              env.write_nowait(region, data[0], awid=2)]
+    for event in writes:
+        await event.wait()
+    await env.drain()
+
+    log = [(arrival, taken, addr) for arrival, taken, addr in env.home.dato_log if addr in lines]
+    expect(len(log) == 2, f"{len(log)} commits seen, expected 2")
+    expect(log[1][0] < log[0][1], "the second COMMIT was not on DAT.O before the home took the first")
+    expect([addr for _, _, addr in log] == [region // LINE_BYTES + 1, region // LINE_BYTES],
+           "line 0 became visible before line 1")
+    for index in range(2):
+        got = await read_line(env, region + index * LINE_BYTES, 3)
+        expect(got == data[index], f"line {index} read back other data")
     await env.finish()

@@ -89,8 +89,11 @@ CASES = (
        ("test_reset_skew_credits", "test_reset_skew_home_late", "test_reset_skew_link_late",
         "test_reset_skew_home_first")]
     + [("tb_corner", name, build_name, 42) for build_name in ("small", "small_no_merge") for name in
-       ("test_head_retry_with_younger_grants", "test_wrap_aliases_partial_write",
-        "test_phantom_dirty_cancelled_grant", "test_read_same_line_races_commit")]
+       ("test_head_retry_with_younger_grants", "test_head_retry_resource_reclaim",
+        "test_wrap_aliases_partial_write",
+        "test_phantom_dirty_cancelled_grant", "test_read_same_line_races_commit",
+        "test_lookup_hit_ends_in_second_cycle", "test_rerequest_overtakes_cancelled",
+        "test_two_commits_queued_on_dato")]
     + [("tb_perf", "test_write_throughput", "default", 21),
        ("tb_perf", "test_read_throughput", "default", 22),
        ("tb_perf", "test_mix_throughput_bursts", "default", 23),
