@@ -362,8 +362,22 @@ class FaultHome(HomeNode):
         self.grant_queue = queue
         return len(held)
 
+    def release_tag(self, lane, tag):
+        """Send the oldest withheld message on a lane that carries this tag."""
+        for index, (held_lane, msg, on_send) in enumerate(self.held):
+            if held_lane == lane and msg[2] == tag:
+                del self.held[index]
+                super().post(lane, 0, msg, on_send)
+                return True
+        return False
+
     def holding(self):
         return bool(self.held) or any(ready >= HELD for ready, *_ in self.grant_queue)
+
+    # Link state
+    def raise_link(self):
+        """Raise fab_link_active_i, held low by a home built with link_delay=HELD."""
+        self.link_cycle = self.now + 1
 
     # Queries for tests
     def commit_of(self, addr):

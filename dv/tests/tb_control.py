@@ -16,8 +16,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBurstType
 
 from env import NODE_ID, Env
-from home import HomeConfig
-from home_faults import FaultHome, FaultRefModel
+from home import BRIDGE_RX_CREDITS, OUTBOUND, REQ_READ, HomeConfig
+from home_faults import HELD, FaultHome, FaultRefModel
 from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -81,7 +81,7 @@ def build_cfg_expected():
     value = (params["MERGE_EN"] << HDR["BUILD_CFG_MERGE_EN_SHIFT"]
              | params["RELAXED_EN"] << HDR["BUILD_CFG_RELAXED_EN_SHIFT"])
     for name in SIZE_DEFAULTS:
-        value |= (params[name].bit_length() - 1) << HDR[f"BUILD_CFG_{name}_LOG2_SHIFT"]
+        value |= (params[name].bit_length() - 1) << HDR[f"BUILD_CFG_{name}_SHIFT"]
     return value, params
 
 
@@ -403,6 +403,55 @@ async def test_registers_access(dut):
           "SCRATCH at a byte offset of 2 reads differently")
 
 
+@cocotb.test()
+async def test_link_up_waits_for_peer(dut):
+    ctl = await open_test(dut, link_delay=HELD, **FAST_HOME)
+    home = ctl.home
+    write_addr = 0x0000_0900_0000
+    read_addr = 0x0000_0900_1000
+
+    # Peer link low
+    # The home withholds its answers until the bridge's initial credits are in. Its
+    # credit-return bound counts those as returns, so an early answer fails the bound.
+    check(int(dut.bridge_link_active.value) == 1, "fab_link_active_o low after reset")
+    check(int(dut.home_link_active.value) == 0, "the home did not hold its link low")
+    check(await ctl.status("LINK_UP") == 0, "LINK_UP set while fab_link_active_i is low")
+    home.inject(line_of(write_addr), "hold")
+    home.inject(line_of(read_addr), "hold", read=True)
+    write = ctl.write_nowait(write_addr, awid=2)
+    read = ctl.read_nowait(read_addr, arid=3)
+    await ctl.cycles(300)
+    check(await ctl.status("LINK_UP") == 0, "LINK_UP set while fab_link_active_i is low")
+    check(not write.is_set() and not read.is_set(), "B or R before the home raised its link")
+    check(sum(home.returned.values()) == 0,
+          f"credits returned before the home raised its link: {home.returned}")
+
+    # Peer link raised
+    home.raise_link()
+    raised = home.now + 1
+    await ctl.until(lambda: int(dut.home_link_active.value), 10, "home link active")
+    await ctl.cycles(4)
+    check(await ctl.status("LINK_UP") == 1, "LINK_UP low after fab_link_active_i rose")
+    await ctl.until(lambda: all(home.returned[lane] >= BRIDGE_RX_CREDITS for lane in OUTBOUND),
+                    100, "initial credits after link-up")
+
+    # The read waits behind the strict write, so its request can come after the first release
+    for _ in range(2_000):
+        home.release()
+        if write.is_set() and read.is_set():
+            break
+        await ctl.cycles(1)
+    ctl.env.log.info("link raised in cycle %d, write request in cycle %s, read request in cycle %s",
+                     raised, home.request_cycle(line_of(write_addr)),
+                     home.request_cycle(line_of(read_addr), read=True))
+    check(await ctl.wait_resp(write) == RESP_OKAY, "write held over the link-up")
+    check(await ctl.wait_resp(read) == RESP_OKAY, "read held over the link-up")
+    check(await ctl.write_line(read_addr, awid=2) == RESP_OKAY, "write after link-up")
+    check(await ctl.read_line(read_addr, arid=3) == RESP_OKAY, "read after link-up")
+    check(await ctl.status("LINK_UP") == 1, "LINK_UP fell while the link stayed up")
+    await ctl.finish()
+
+
 # ============================================================================
 # Error cases
 # ============================================================================
@@ -703,13 +752,47 @@ async def test_late_response_after_timeout(dut):
     ctl.ref.plan_read(addr, RESP_SLVERR, "any")
     check(await ctl.read_line(addr, arid=0x64) == RESP_SLVERR, "timed-out read is not SLVERR")
     await ctl.cycles(5)
-    await ctl.expect_log("TIMEOUT", 0x64, home.tag_of(line, read=True), addr)
-    events = [ctl.read_nowait(0x0000_0700_0000 + index * LINE_BYTES, arid=index % 3)
+    late_tag = home.tag_of(line, read=True)
+    await ctl.expect_log("TIMEOUT", 0x64, late_tag, addr)
+    # Same ID as the timed-out read, which has left its ID list
+    events = [ctl.read_nowait(0x0000_0700_0000 + index * LINE_BYTES, arid=(0, 1, 2, 0x64)[index % 4])
               for index in range(40)]
     for event in events:
-        check(await ctl.wait_resp(event) == RESP_OKAY, "reads while READ_DATA is late")
-    home.release()
+        check(await ctl.wait_resp(event, 1_000) == RESP_OKAY, "reads while READ_DATA is late")
+
+    # Every other tracker busy
+    # The new reads are held at the home with timeouts off, so each keeps its tracker. One
+    # read more than the free trackers is issued, so a freed dead tracker would take its tag.
+    _, params = build_cfg_expected()
+    trackers = params["RD_TRACKERS"]
+    await ctl.write_reg("TIMEOUT", 0)
+    first_request = len(home.requests)
+    base = 0x0000_0710_0000
+    for index in range(trackers):
+        home.inject(line_of(base + index * LINE_BYTES), "hold", read=True)
+    events = [ctl.read_nowait(base + index * LINE_BYTES, arid=index % 8) for index in range(trackers)]
+
+    def new_reads():
+        return [request for request in home.requests[first_request:] if request[1] == REQ_READ]
+
+    await ctl.until(lambda: len(new_reads()) >= trackers - 1, 2_000, "READ on every free tracker")
+    await ctl.cycles(100)
+    tags = [request[2] for request in new_reads()]
+    check(late_tag not in tags, f"tag {late_tag:#x} was reused while its READ_DATA was late")
+    check(len(tags) == trackers - 1 and len(set(tags)) == trackers - 1,
+          f"{len(tags)} READ with {len(set(tags))} tags while one of {trackers} trackers "
+          "waits for late data")
+    check(not any(event.is_set() for event in events), "R for a read whose READ_DATA is held")
+
+    # Late data first
+    # The dead tracker frees only now, and the last read must not see the old line.
+    check(home.release_tag("dati", late_tag), "no withheld READ_DATA for the timed-out read")
+    await ctl.until(lambda: len(new_reads()) == trackers, 200, "READ on the freed tracker")
     await ctl.cycles(40)
+    check(not any(event.is_set() for event in events), "R for a read whose READ_DATA is held")
+    home.release()
+    for event in events:
+        check(await ctl.wait_resp(event) == RESP_OKAY, "read behind the late READ_DATA")
     check(await ctl.read_line(addr, arid=0x64) == RESP_OKAY, "read after late READ_DATA")
     await ctl.finish()
 
