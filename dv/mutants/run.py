@@ -68,17 +68,39 @@ def apply(row, copy):
     return False
 
 
-def run_one(row):
-    copy = WORK / row["id"]
+def fresh_copy(name):
+    copy = WORK / name
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     # The committed tree, so that work in progress never leaks into a run
     archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "sw"], cwd=ROOT,
                              capture_output=True, check=True)
     subprocess.run(["tar", "-x", "-C", str(copy)], input=archive.stdout, check=True)
+    return copy
+
+
+def environment(copy):
+    return {"AGL_ROOT": str(copy),
+            "PATH": str(Path(sys.executable).parent) + ":/usr/local/bin:/usr/bin:/bin"}
+
+
+def baseline(selections):
+    """Every selection must pass on the unmutated tree, or no kill means anything."""
+    copy = fresh_copy("baseline")
+    for selection in selections:
+        result = subprocess.run(f"{sys.executable} -m pytest -q {selection}", shell=True,
+                                cwd=copy, env=environment(copy), capture_output=True, text=True)
+        (copy / "baseline.log").open("a").write(result.stdout + result.stderr)
+        print(f"baseline {selection}: {'pass' if result.returncode == 0 else 'FAIL'}", flush=True)
+        if result.returncode != 0:
+            sys.exit(f"baseline fails for {selection}, see {copy / 'baseline.log'}")
+
+
+def run_one(row):
+    copy = fresh_copy(row["id"])
     if not apply(row, copy):
         return row["id"], "line gone", ""
-    env = {"AGL_ROOT": str(copy), "PATH": str(Path(sys.executable).parent) + ":/usr/local/bin:/usr/bin:/bin"}
+    env = environment(copy)
     lint = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/agl_iocb.f", "--top-module", "agl_iocb"],
         cwd=copy, env=env, capture_output=True, text=True)
@@ -104,6 +126,7 @@ def main():
     args = parser.parse_args()
     notes, header, rows = read_table()
     chosen = [row for row in rows if not args.ids or row["id"] in args.ids]
+    baseline(sorted({selection for row in chosen for selection in UNIT_TESTS[row["unit"]]}))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for ident, result, test in pool.map(run_one, chosen):
             for row in rows:
