@@ -371,6 +371,14 @@ class FaultHome(HomeNode):
                 return True
         return False
 
+    def rewrite_held(self, lane, tag, data):
+        """Give the oldest withheld data message of a tag new line data."""
+        for index, (held_lane, msg, on_send) in enumerate(self.held):
+            if held_lane == lane and msg[2] == tag:
+                self.held[index] = (held_lane, msg[:4] + (data,), on_send)
+                return True
+        return False
+
     def holding(self):
         return bool(self.held) or any(ready >= HELD for ready, *_ in self.grant_queue)
 

@@ -846,6 +846,135 @@ async def test_timeout_while_retried(dut):
 
 
 @cocotb.test()
+async def test_read_timeout_stays_dead(dut):
+    ctl = await open_test(dut, **FAST_HOME)
+    home = ctl.home
+    prescale = 15
+    period = prescale + 1
+    timeout_span = 4 * period
+    await ctl.write_reg("TIMEOUT", prescale)
+    check(await ctl.status("RD_IDLE") == 1, "RD_IDLE low before any read")
+
+    # R beat record
+    beats = []
+
+    def record(watch):
+        signals = watch.dut
+        if int(signals.s_axi_rvalid.value) and int(signals.s_axi_rready.value):
+            beats.append({"cycle": watch.cycle, "id": int(signals.s_axi_rid.value),
+                          "data": signals.s_axi_rdata.value.to_unsigned(),
+                          "resp": int(signals.s_axi_rresp.value),
+                          "last": int(signals.s_axi_rlast.value)})
+
+    ctl.watch.checks.append(record)
+
+    # Withheld READ_DATA
+    dead_id = 0x21
+    dead_addr = 0x0000_0620_0000
+    dead_line = line_of(dead_addr)
+    home.inject(dead_line, "hold", read=True)
+    ctl.ref.plan_read(dead_addr, RESP_SLVERR, "zero")
+    ar_count = ctl.watch.count["ar"]
+    dead = ctl.read_nowait(dead_addr, arid=dead_id)
+    await ctl.accepted("ar", ar_count + 1)
+    ar_cycle = ctl.watch.last["ar"]
+    check(await ctl.wait_resp(dead, 10 * timeout_span) == RESP_SLVERR,
+          "the read with withheld READ_DATA is not SLVERR")
+    await ctl.cycles(5)
+    check(len(beats) == 1, f"{len(beats)} R beats for one timed-out single-beat read")
+    timeout_beat = beats[0]
+    check(timeout_beat["id"] == dead_id and timeout_beat["resp"] == RESP_SLVERR
+          and timeout_beat["last"] == 1 and timeout_beat["data"] == 0,
+          f"timed-out read answered by R beat {timeout_beat}, expected SLVERR, RLAST and zero data")
+    elapsed = timeout_beat["cycle"] - ar_cycle
+    check(3 * period - 2 <= elapsed <= timeout_span + 30,
+          f"timed-out R {elapsed} cycles after AR, expected {3 * period} to {timeout_span}")
+    dead_tag = home.tag_of(dead_line, read=True)
+    check(dead_tag is not None, "the home saw no READ for the withheld line")
+
+    # One timeout logged
+    await ctl.expect("ERR_LOG_COUNT", 1)
+    await ctl.expect("ERR_STATUS", ERR_BIT["TIMEOUT"])
+    info = await ctl.read_reg("ERR_LOG_INFO")
+    check(field(info, "ERR_LOG_INFO", "TYPE") == ERR_TYPE["TIMEOUT"]
+          and field(info, "ERR_LOG_INFO", "ID") == dead_id
+          and field(info, "ERR_LOG_INFO", "TAG") == dead_tag,
+          f"first log entry 0x{info:08x} is not the timeout of tag {dead_tag:#x}")
+    await ctl.write_reg("ERR_STATUS", ERR_ALL)
+    check(await ctl.status("RD_IDLE") == 0,
+          "RD_IDLE high while the timed-out tracker waits for its late READ_DATA")
+
+    # Late data pattern
+    # Every line the test reads is touched first, so the pattern can be checked
+    # against the whole memory image before the late message is released.
+    base = 0x0000_0630_0000
+    rounds = 10
+    ids = (dead_id, dead_id, dead_id, 0x22, 0x22, 0x07, 0x07)
+    plan = [[base + (index * len(ids) + slot) * LINE_BYTES for slot in range(len(ids))]
+            for index in range(rounds + 2)]
+    for line_addr in [dead_addr] + [addr for group in plan for addr in group]:
+        home.history.memory(line_of(line_addr))
+    late_data = int.from_bytes(bytes(range(0xC0, 0x100)), "little")
+    used = {image for line_addr in home.history.addresses()
+            for image in home.history.versions(line_addr)}
+    check(late_data not in used and late_data != 0, "late data pattern matches a line image")
+    check(home.rewrite_held("dati", dead_tag, late_data),
+          "no withheld READ_DATA for the timed-out read")
+
+    async def read_round(group, what):
+        first = len(beats)
+        events = [ctl.read_nowait(addr, arid=arid) for addr, arid in zip(group, ids)]
+        for event in events:
+            check(await ctl.wait_resp(event, 2_000) == RESP_OKAY, f"read {what} is not OKAY")
+        await ctl.cycles(5)
+        seen = beats[first:]
+        for arid in set(ids):
+            want = [home.history.initial(line_of(addr))
+                    for addr, read_id in zip(group, ids) if read_id == arid]
+            got = [beat["data"] for beat in seen if beat["id"] == arid]
+            check(got == want, f"ID {arid:#x} {what}: R data out of AR order or not its own")
+        check(len(seen) == len(group), f"{len(seen)} R beats for {len(group)} reads {what}")
+        check(all(beat["resp"] == RESP_OKAY and beat["last"] == 1 for beat in seen),
+              f"R beats {what} carry an error or miss RLAST")
+
+    # Live reads while the response stays withheld
+    for index in range(rounds):
+        start = ctl.watch.cycle
+        await read_round(plan[index], f"in round {index} while READ_DATA is late")
+        await ctl.until(lambda: ctl.watch.cycle - start >= timeout_span, timeout_span + 10,
+                        "end of the round")
+        await ctl.expect("ERR_LOG_COUNT", 1)
+        await ctl.expect("ERR_STATUS", 0)
+        check(await ctl.status("RD_IDLE") == 0,
+              f"RD_IDLE high in round {index} while the timed-out tracker is held")
+        check(len(beats) == 1 + len(ids) * (index + 1), "stray R beat while READ_DATA is late")
+    held_for = ctl.watch.cycle - timeout_beat["cycle"]
+    check(held_for >= 8 * timeout_span,
+          f"READ_DATA withheld only {held_for} cycles, under eight timeout periods")
+
+    # Late READ_DATA
+    count = len(beats)
+    check(home.release_tag("dati", dead_tag), "the withheld READ_DATA was lost")
+    await ctl.cycles(100)
+    check(len(beats) == count, f"{len(beats) - count} R beats after the late READ_DATA")
+    check(await ctl.status("RD_IDLE") == 1, "RD_IDLE low after the late READ_DATA arrived")
+    await ctl.expect("ERR_LOG_COUNT", 1)
+    await ctl.expect("ERR_STATUS", 0)
+
+    # Reads afterwards
+    await read_round(plan[rounds], "after the late READ_DATA")
+    await read_round(plan[rounds + 1], "on the second pass after the late READ_DATA")
+    check(await ctl.read_line(dead_addr, arid=dead_id) == RESP_OKAY,
+          "read of the timed-out line after its late READ_DATA")
+    check(beats[-1]["data"] == home.history.initial(dead_line),
+          "the timed-out line reads back other data than its own")
+    check(all(beat["data"] != late_data for beat in beats), "late READ_DATA reached an R beat")
+    await ctl.expect_log("TIMEOUT", dead_id, dead_tag, dead_addr)
+    await ctl.expect("ERR_LOG_COUNT", 0)
+    await ctl.finish()
+
+
+@cocotb.test()
 async def test_error_log_overflow(dut):
     ctl = await open_test(dut)
     await ctl.write_reg("IRQ_ENABLE", ERR_BIT["LOG_OVERFLOW"])

@@ -71,7 +71,8 @@ CASES = (
        ("test_late_response_after_timeout", "small_no_merge", 36),
        ("test_reset_under_traffic", "default", 35),
        ("test_errors_under_traffic", "default", 37),
-       ("test_link_up_waits_for_peer", "small", 38)]
+       ("test_link_up_waits_for_peer", "small", 38),
+       ("test_read_timeout_stays_dead", "small", 39)]
 )
 
 # Failing cases accepted for now, each with its reason
