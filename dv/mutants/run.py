@@ -21,12 +21,16 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 
+# One revision for the baseline and every mutant of a run
+REVISION = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout.strip()
+
 # ============================================================================
 # Tests per unit, cheapest first
 # ============================================================================
 
 TOP_SMALL = "dv/tests/test_top.py -k 'small-4 or random_mixed-small-12'"
-CONTROL = "dv/tests/test_control.py -k 'small-31'"
+CONTROL = "dv/tests/test_control.py -k 'small-3'"
 
 UNIT_TESTS = {
     "order":  ["dv/unit/test_units.py -k order", TOP_SMALL],
@@ -73,7 +77,7 @@ def fresh_copy(name):
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     # The committed tree, so that work in progress never leaks into a run
-    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "sw"], cwd=ROOT,
+    archive = subprocess.run(["git", "archive", REVISION, "rtl", "dv", "sw"], cwd=ROOT,
                              capture_output=True, check=True)
     subprocess.run(["tar", "-x", "-C", str(copy)], input=archive.stdout, check=True)
     return copy
