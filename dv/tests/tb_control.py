@@ -5,10 +5,8 @@
 import json
 import os
 import random
-import re
 import warnings
 from collections import Counter
-from pathlib import Path
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
@@ -19,23 +17,12 @@ from env import NODE_ID, Env
 from home import BRIDGE_RX_CREDITS, OUTBOUND, REQ_READ, HomeConfig
 from home_faults import HELD, FaultHome, FaultRefModel
 from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR
-
-ROOT = Path(__file__).resolve().parents[2]
+from regs import HDR
 
 # ============================================================================
 # Register map from the C header
 # ============================================================================
 
-
-def load_header(path):
-    pattern = re.compile(r"#define\s+AGL_IOCB_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u")
-    values = {name: int(text, 0) for name, text in pattern.findall(path.read_text())}
-    if "ID_OFFSET" not in values or "SCRATCH_OFFSET" not in values:
-        raise RuntimeError(f"register header {path} gave no offsets")
-    return values
-
-
-HDR = load_header(ROOT / "sw" / "agl_iocb_regs.h")
 REGISTERS = [name[:-len("_OFFSET")] for name in HDR if name.endswith("_OFFSET")]
 
 

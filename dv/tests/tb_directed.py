@@ -9,6 +9,7 @@ import cocotb
 from cocotb.triggers import Event
 
 from env import Env
+from regs import HDR
 from home import HomeConfig
 from refmodel import (BURST_FIXED, BURST_INCR, BURST_WRAP, FULL_MASK, LINE_BYTES,
                       RESP_OKAY, RESP_SLVERR)
@@ -480,13 +481,13 @@ async def test_read_behind_strict_under_snoops(dut):
 # Registers
 # ============================================================================
 
-REG_ID = 0x000
-REG_BUILD_CFG = 0x004
-REG_STATUS = 0x00C
-REG_SCRATCH = 0x03C
+REG_ID = HDR["ID_OFFSET"]
+REG_BUILD_CFG = HDR["BUILD_CFG_OFFSET"]
+REG_STATUS = HDR["STATUS_OFFSET"]
+REG_SCRATCH = HDR["SCRATCH_OFFSET"]
 REG_UNMAPPED = 0xFF0
-ID_VALUE = 0x4147_4C01
-STATUS_LINK_UP = 4
+ID_VALUE = HDR["ID_RESET"]
+STATUS_LINK_UP = HDR["STATUS_LINK_UP_SHIFT"]
 
 
 @cocotb.test()

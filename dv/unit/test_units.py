@@ -5,7 +5,6 @@
 import functools
 import os
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -19,6 +18,10 @@ BUILD_DIR = ROOT / "build" / "unit"
 
 # The machine is shared, so builds stay at two jobs
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+# The result parser is shared with the top-level runner
+sys.path.insert(0, str(UNIT_DIR.parent / "tests"))
+from test_top import failure  # noqa: E402
 
 # ============================================================================
 # Builds
@@ -230,20 +233,6 @@ def run(module, build_name, seed):
         # A failed test or simulator stop; the results file decides below
         pass
     return results
-
-
-def failure(results, testcase):
-    """Reason the run failed, or None when it passed."""
-    if not results.exists():
-        return f"{testcase}: the simulation left no results file"
-    tree = ElementTree.parse(results)
-    cases = [case for case in tree.iter("testcase") if case.get("name", "").endswith(testcase)]
-    if not cases:
-        return f"{testcase}: the test did not run"
-    for case in cases:
-        if case.find("failure") is not None or case.find("error") is not None:
-            return f"{testcase}: failed, see {results.parent / 'sim.log'}"
-    return None
 
 
 def case_id(case):
