@@ -62,21 +62,27 @@ module agl_age_matrix #(
   // Older-requester count
   // ==========================================================================
   // Each step folds the upper half of the live width onto the lower half,
-  // which gives a balanced tree for "any older requester" and "more than
-  // one" while every step stays a vector operation.
+  // which gives a balanced tree for "any older requester". Two requesters
+  // differ in at least one index bit, so "more than one" is found as a
+  // requester on both sides of some bit. Before the step for a bit, the two
+  // sides are the halves of the live width.
 
   function automatic logic [1:0] count_older(input row_t vec);
-    row_t any_bits;
-    row_t many_bits;
-    row_t low_mask;
+    row_t                        any_bits;
+    row_t                        low_mask;
+    row_t                        high_mask;
+    logic        [IDX_WIDTH-1:0] split;
+    int unsigned                 bit_index;
     any_bits  = vec;
-    many_bits = '0;
+    bit_index = IDX_WIDTH;
     for (int unsigned half = ENTRIES >> 1; half >= 1; half = half >> 1) begin
-      low_mask  = (row_t'(1) << half) - row_t'(1);
-      many_bits = (many_bits | (many_bits >> half) | (any_bits & (any_bits >> half))) & low_mask;
-      any_bits  = (any_bits | (any_bits >> half)) & low_mask;
+      bit_index        = bit_index - 1;
+      low_mask         = (row_t'(1) << half) - row_t'(1);
+      high_mask        = low_mask << half;
+      split[bit_index] = (|(any_bits & low_mask)) & (|(any_bits & high_mask));
+      any_bits         = (any_bits | (any_bits >> half)) & low_mask;
     end
-    return {many_bits[0], any_bits[0]};
+    return {|split, any_bits[0]};
   endfunction
 
   // ==========================================================================

@@ -7,26 +7,45 @@
 module agl_wr_contain
   import agl_pkg::*;
 #(
-    parameter int unsigned CHECKS = 2
+    parameter  int unsigned CHECKS      = 2,
+    localparam int unsigned CHECK_WIDTH = (CHECKS > 1) ? $clog2(CHECKS) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic select_last_i,
-    input seq_t select_seq_i,
+    input  logic                   head_strict_i,
+    input  logic [CHECK_WIDTH-1:0] head_check_i,
+    output logic                   head_contained_o,
 
+    input logic select_last_i,
     input logic fail_strict_i,
-    input seq_t fail_seq_i,
     input logic fail_relaxed_i,
 
     input logic clear_i,
     input seq_t clear_seq_i,
 
-    input  seq_t check_seq_i[CHECKS],
-    output logic contained_o[CHECKS],
+    input seq_t check_seq_i[CHECKS],
 
     output contain_t contain_o
 );
+
+  // seq_ge written as a compare tree. It gives the same result with a
+  // shorter path than the subtract, which synthesis keeps as a carry chain.
+  function automatic logic seq_at_or_after(input seq_t a, input seq_t b);
+    logic [SEQ_WIDTH-1:0] less;
+    logic [SEQ_WIDTH-1:0] equal;
+    less = ~a & b;
+    equal = ~(a ^ b);
+    less[SEQ_WIDTH-1] = 1'b0;
+    equal[SEQ_WIDTH-1] = 1'b1;
+    for (int unsigned width = SEQ_WIDTH >> 1; width >= 1; width = width >> 1) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        less[k]  = less[2*k+1] | (equal[2*k+1] & less[2*k]);
+        equal[k] = equal[2*k+1] & equal[2*k];
+      end
+    end
+    return ~(a[SEQ_WIDTH-1] ^ b[SEQ_WIDTH-1] ^ less[0]);
+  endfunction
 
   // ==========================================================================
   // Registers
@@ -38,6 +57,7 @@ module agl_wr_contain
   logic     drain_d;
   seq_t     select_seq_q;
   seq_t     select_seq_d;
+  seq_t     head_seq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,47 +78,94 @@ module agl_wr_contain
   // order, so this is the value commit_seq will hold when a line selected now
   // retires.
 
-  assign select_seq_d = select_last_i ? select_seq_i : select_seq_q;
+  assign select_seq_d = select_last_i ? head_seq : select_seq_q;
 
   // ==========================================================================
   // Open, close and drain
   // ==========================================================================
 
-  always_comb begin
-    logic open_request;
-    seq_t open_seq;
-    logic extend;
+  // Every compare against the head's number is made for each candidate,
+  // and head_check_i picks the results late.
+  seq_t relaxed_open_seq;
+  logic relaxed_after_first;
+  logic relaxed_before_end;
+  logic relaxed_extend;
+  logic clear_after_held;
+  logic fail_extend_check   [CHECKS];
+  logic clear_after_check   [CHECKS];
+  logic drained_check       [CHECKS];
+  logic contained_check     [CHECKS];
+  logic fail_extend;
+  logic clear_after_select;
+  logic drained;
 
-    window_d = window_q;
-    drain_d = drain_q;
+  assign relaxed_open_seq = select_seq_q + seq_t'(1);
+
+  // A new window that starts inside or right after the closed one keeps
+  // the old first number, so reads stamped in the old window still fail.
+  always_comb begin
+    for (int unsigned c = 0; c < CHECKS; c++) begin
+      fail_extend_check[c] = window_q.closed && seq_at_or_after(check_seq_i[c], window_q.first_seq)
+          && seq_at_or_after(window_q.last_seq + seq_t'(1), check_seq_i[c]);
+      clear_after_check[c] = seq_at_or_after(check_seq_i[c], clear_seq_i);
+      drained_check[c] = seq_at_or_after(check_seq_i[c], window_q.last_seq);
+    end
+  end
+
+  assign relaxed_after_first = seq_at_or_after(relaxed_open_seq, window_q.first_seq);
+  assign relaxed_before_end = seq_at_or_after(window_q.last_seq + seq_t'(1), relaxed_open_seq);
+  assign relaxed_extend = window_q.closed && relaxed_after_first && relaxed_before_end;
+  assign clear_after_held = seq_at_or_after(select_seq_q, clear_seq_i);
+
+  assign head_seq = check_seq_i[head_check_i];
+  assign fail_extend = fail_extend_check[head_check_i];
+  assign clear_after_select = clear_after_check[head_check_i];
+  assign drained = drained_check[head_check_i];
+  assign head_contained_o = head_strict_i && contained_check[head_check_i];
+
+  // Next window for each event, picked by the late select flags
+  contain_t window_clear;
+  contain_t window_fail_strict;
+  contain_t window_fail_relaxed;
+  logic     drain_idle;
+  logic     drain_last;
+
+  always_comb begin
+    window_clear                  = window_q;
+    window_clear.open             = 1'b0;
+    window_clear.closed           = 1'b1;
+    window_clear.epoch            = ~window_q.epoch;
+    window_clear.last_seq         = clear_seq_i;
+
+    window_fail_strict            = window_q;
+    window_fail_strict.open       = 1'b1;
+    window_fail_strict.closed     = 1'b0;
+    window_fail_strict.first_seq  = fail_extend ? window_q.first_seq : head_seq;
 
     // A failed relaxed line is selected only as the head, so every older
     // strict line has been selected and the window starts at the next one.
-    open_request = fail_strict_i || fail_relaxed_i;
-    open_seq = fail_strict_i ? fail_seq_i : select_seq_q + seq_t'(1);
+    window_fail_relaxed           = window_q;
+    window_fail_relaxed.open      = 1'b1;
+    window_fail_relaxed.closed    = 1'b0;
+    window_fail_relaxed.first_seq = relaxed_extend ? window_q.first_seq : relaxed_open_seq;
+  end
 
-    // A new window that starts inside or right after the closed one keeps
-    // the old first number, so reads stamped in the old window still fail.
-    extend = window_q.closed && seq_ge(open_seq, window_q.first_seq) &&
-        seq_ge(window_q.last_seq + seq_t'(1), open_seq);
-
+  // Drain with and without a strict last line selected this cycle
+  always_comb begin
     if (window_q.open) begin
-      if (clear_i) begin
-        window_d.open     = 1'b0;
-        window_d.closed   = 1'b1;
-        window_d.epoch    = ~window_q.epoch;
-        window_d.last_seq = clear_seq_i;
-        drain_d           = !seq_ge(select_seq_d, clear_seq_i);
-      end
-    end else if (open_request) begin
-      window_d.open      = 1'b1;
-      window_d.closed    = 1'b0;
-      window_d.first_seq = extend ? window_q.first_seq : open_seq;
-      drain_d            = 1'b0;
-    end else if (drain_q && select_last_i && seq_ge(select_seq_i, window_q.last_seq)) begin
-      drain_d = 1'b0;
+      drain_idle = clear_i ? !clear_after_held : drain_q;
+      drain_last = clear_i ? !clear_after_select : drain_q;
+    end else begin
+      drain_idle = drain_q;
+      drain_last = drain_q && !drained;
     end
   end
+
+  assign window_d = window_q.open ? (clear_i ? window_clear : window_q) :
+                    fail_strict_i ? window_fail_strict :
+                    fail_relaxed_i ? window_fail_relaxed : window_q;
+  assign drain_d  = !window_q.open && (fail_strict_i || fail_relaxed_i) ? 1'b0 :
+                    select_last_i ? drain_last : drain_idle;
 
   assign contain_o = window_q;
 
@@ -110,8 +177,8 @@ module agl_wr_contain
 
   always_comb begin
     for (int unsigned c = 0; c < CHECKS; c++) begin
-      contained_o[c] = seq_ge(check_seq_i[c], window_q.first_seq) &&
-          (window_q.open || (drain_q && seq_ge(window_q.last_seq, check_seq_i[c])));
+      contained_check[c] = seq_at_or_after(check_seq_i[c], window_q.first_seq) &&
+          (window_q.open || (drain_q && seq_at_or_after(window_q.last_seq, check_seq_i[c])));
     end
   end
 
@@ -123,5 +190,7 @@ module agl_wr_contain
   `AGL_ASSERT(a_one_fail_kind, !(fail_strict_i && fail_relaxed_i))
   `AGL_ASSERT(a_select_seq_monotonic, seq_ge(select_seq_d, select_seq_q))
   `AGL_ASSERT(a_drain_only_closed, drain_q |-> window_q.closed)
+  `AGL_ASSERT(a_compare_tree, seq_at_or_after(head_seq, window_q.first_seq) == seq_ge(
+              head_seq, window_q.first_seq))
 
 endmodule

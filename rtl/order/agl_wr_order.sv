@@ -68,6 +68,11 @@ module agl_wr_order
   localparam int unsigned CHECK_OLDEST = 0;
   localparam int unsigned CHECK_SECOND = 1;
   localparam int unsigned CHECKS = 2;
+  localparam int unsigned PICK_OLDEST = 0;
+  localparam int unsigned PICK_SECOND = 1;
+  localparam int unsigned PICK_RELAXED_FIRST = 2;
+  localparam int unsigned PICK_RELAXED_SECOND = 3;
+  localparam int unsigned PICKS = 4;
 
   typedef logic [IDX_WIDTH-1:0] idx_t;
   typedef logic [WR_TRACKERS-1:0] trk_vec_t;
@@ -80,23 +85,36 @@ module agl_wr_order
     TRK_SELECTED = 3'd4
   } trk_state_e;
 
-  // Lowest set bit of a vector, as a balanced tree
-  function automatic logic [IDX_WIDTH:0] find_first(input trk_vec_t vec);
-    logic [WR_TRACKERS-1:0]                found;
-    logic [WR_TRACKERS-1:0][IDX_WIDTH-1:0] index;
-    logic [  IDX_WIDTH-1:0]                upper;
-    found = vec;
-    index = '0;
-    upper = '0;
-    upper[0] = 1'b1;
-    for (int unsigned width = WR_TRACKERS >> 1; width >= 1; width = width >> 1) begin
-      for (int unsigned k = 0; k < width; k++) begin
-        index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | upper);
-        found[k] = found[2*k] | found[2*k+1];
+  typedef struct packed {
+    logic granted;
+    logic failed;
+    logic strict;
+    logic last;
+    logic oldest;
+    logic second;
+  } forced_fact_t;
+
+  typedef struct packed {
+    logic valid;
+    logic data;
+    logic contained;
+    logic failed;
+    logic fail_strict;
+    logic fail_relaxed;
+    logic last;
+  } outcome_t;
+
+  // Index of a one-hot vector
+  function automatic logic [IDX_WIDTH-1:0] encode(input trk_vec_t onehot);
+    logic     [IDX_WIDTH-1:0] index;
+    trk_vec_t                 column;
+    for (int unsigned b = 0; b < IDX_WIDTH; b++) begin
+      for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+        column[i] = i[b];
       end
-      upper = upper << 1;
+      index[b] = |(onehot & column);
     end
-    return {found[0], index[0]};
+    return index;
   endfunction
 
   // ==========================================================================
@@ -155,10 +173,12 @@ module agl_wr_order
   assign line_full  = (line_i.mask == '1);
 
   // Commit pipeline registers, declared here for the table update
-  logic select_valid;
-  idx_t select_idx;
-  logic s2_valid_q;
-  idx_t s2_trk_q;
+  logic     select_valid;
+  idx_t     select_idx;
+  trk_vec_t select_onehot;
+  logic     s2_valid_q;
+  idx_t     s2_trk_q;
+  trk_vec_t s2_onehot_q;
 
   // --------------------------------------------------------------------------
   // Next state
@@ -232,11 +252,11 @@ module agl_wr_order
       end
 
       // commit select and free
-      if (select_valid && (select_idx == idx_t'(i))) begin
+      if (select_valid && select_onehot[i]) begin
         state_d[i]  = TRK_SELECTED;
         forced_d[i] = 1'b0;
       end
-      if (s2_valid_q && (s2_trk_q == idx_t'(i))) begin
+      if (s2_onehot_q[i]) begin
         state_d[i] = TRK_FREE;
       end
     end
@@ -290,14 +310,14 @@ module agl_wr_order
 
   always_comb begin
     for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
-      uncommitted[i] = (state_q[i] == TRK_WAIT) || (state_q[i] == TRK_GRANTED);
-      ready[i]       = !merging_q[i] &&
-                       ((state_q[i] == TRK_GRANTED) ||
-                        ((state_q[i] == TRK_WAIT) && (empty_q[i] || failed_q[i])));
+      uncommitted[i] = (state_q[i][2:1] == 2'b01);
+      // Bit 0 of an uncommitted state tells TRK_GRANTED from TRK_WAIT
+      ready[i]       = (!merging_q[i] && uncommitted[i]) &&
+                       (state_q[i][0] || (empty_q[i] || failed_q[i]));
     end
   end
 
-  assign relaxed_ready = ready & ~strict_q & ~failed_q;
+  assign relaxed_ready = ready & (~strict_q & ~failed_q);
 
   // ==========================================================================
   // Tracker pool
@@ -323,10 +343,10 @@ module agl_wr_order
   // ==========================================================================
   // Age order
   // ==========================================================================
-  // The oldest and second-oldest of each set are registered. They describe
-  // the set as it was one cycle ago, and the only tracker that has left it
-  // since is the one selected in that cycle (s2_trk_q). Lines entered since
-  // are younger than both, so they never change the answer.
+  // The oldest and second-oldest of each set are registered one-hot. They
+  // describe the set as it was one cycle ago, and the only tracker that has
+  // left it since is the one selected in that cycle (s2_onehot_q). Lines
+  // entered since are younger than both, so they never change the answer.
 
   logic [AGE_PORTS-1:0][WR_TRACKERS-1:0] age_req;
   logic [AGE_PORTS-1:0][WR_TRACKERS-1:0] age_first;
@@ -348,40 +368,94 @@ module agl_wr_order
       .second_o    (age_second)
   );
 
-  logic [IDX_WIDTH:0] oldest_enc;
-  logic [IDX_WIDTH:0] second_enc;
-  logic [IDX_WIDTH:0] relaxed_first_enc;
-  logic [IDX_WIDTH:0] relaxed_second_enc;
+  trk_vec_t pick_d     [ PICKS];
+  trk_vec_t pick_q     [ PICKS];
+  seq_t     check_seq_d[CHECKS];
+  seq_t     check_seq_q[CHECKS];
 
-  assign oldest_enc         = find_first(age_first[PORT_UNCOMMITTED]);
-  assign second_enc         = find_first(age_second[PORT_UNCOMMITTED]);
-  assign relaxed_first_enc  = find_first(age_first[PORT_RELAXED]);
-  assign relaxed_second_enc = find_first(age_second[PORT_RELAXED]);
+  assign pick_d[PICK_OLDEST]         = age_first[PORT_UNCOMMITTED];
+  assign pick_d[PICK_SECOND]         = age_second[PORT_UNCOMMITTED];
+  assign pick_d[PICK_RELAXED_FIRST]  = age_first[PORT_RELAXED];
+  assign pick_d[PICK_RELAXED_SECOND] = age_second[PORT_RELAXED];
 
-  logic oldest_valid_q;
-  idx_t oldest_idx_q;
-  logic second_valid_q;
-  idx_t second_idx_q;
-  logic relaxed_first_valid_q;
-  idx_t relaxed_first_idx_q;
-  logic relaxed_second_valid_q;
-  idx_t relaxed_second_idx_q;
+  // The head candidates' numbers are registered with the picks. A line
+  // entered this cycle is in neither pick, so seq_q needs no bypass.
+  always_comb begin
+    for (int unsigned c = 0; c < CHECKS; c++) begin
+      for (int unsigned b = 0; b < SEQ_WIDTH; b++) begin
+        trk_vec_t column;
+        for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+          column[i] = seq_q[i][b];
+        end
+        check_seq_d[c][b] = |(((c == CHECK_OLDEST) ? pick_d[PICK_OLDEST] : pick_d[PICK_SECOND]) &
+                              column);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      oldest_valid_q         <= 1'b0;
-      oldest_idx_q           <= '0;
-      second_valid_q         <= 1'b0;
-      second_idx_q           <= '0;
-      relaxed_first_valid_q  <= 1'b0;
-      relaxed_first_idx_q    <= '0;
-      relaxed_second_valid_q <= 1'b0;
-      relaxed_second_idx_q   <= '0;
+      for (int unsigned p = 0; p < PICKS; p++) begin
+        pick_q[p] <= '0;
+      end
+      for (int unsigned c = 0; c < CHECKS; c++) begin
+        check_seq_q[c] <= '0;
+      end
     end else begin
-      {oldest_valid_q, oldest_idx_q}                 <= oldest_enc;
-      {second_valid_q, second_idx_q}                 <= second_enc;
-      {relaxed_first_valid_q, relaxed_first_idx_q}   <= relaxed_first_enc;
-      {relaxed_second_valid_q, relaxed_second_idx_q} <= relaxed_second_enc;
+      pick_q      <= pick_d;
+      check_seq_q <= check_seq_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-pick facts
+  // --------------------------------------------------------------------------
+  // Every fact the select needs is read for all four picks in parallel, as
+  // an AND-OR over the one-hot pick, so no index is decoded in the loop.
+  // Because a pick is one-hot, ready is read term by term and the terms are
+  // combined after the reads. The snoop lock is read at the query index
+  // instead, because that index arrives early.
+
+  trk_vec_t granted_vec;
+  trk_vec_t retire_vec;
+  logic     pick_valid  [PICKS];
+  logic     pick_live   [PICKS];
+  logic     pick_settled[PICKS];
+  logic     pick_ready  [PICKS];
+  logic     pick_relaxed[PICKS];
+  logic     pick_locked [PICKS];
+  logic     pick_open   [PICKS];
+  logic     pick_granted[PICKS];
+  logic     pick_failed [PICKS];
+  logic     pick_strict [PICKS];
+  logic     pick_last   [PICKS];
+  idx_t     pick_idx    [PICKS];
+
+  always_comb begin
+    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+      granted_vec[i] = (state_q[i] == TRK_GRANTED);
+      retire_vec[i]  = state_q[i][0] || empty_q[i] || failed_q[i];
+    end
+
+    for (int unsigned p = 0; p < PICKS; p++) begin
+      pick_valid[p]   = |pick_q[p];
+      pick_locked[p]  = snp_query_valid_i && pick_q[p][query_idx];
+      pick_live[p]    = |(pick_q[p] & uncommitted);
+      pick_settled[p] = |(pick_q[p] & ~merging_q);
+      pick_ready[p]   = |(pick_q[p] & retire_vec);
+      pick_relaxed[p] = |(pick_q[p] & ~strict_q & ~failed_q);
+      pick_open[p]    = (pick_live[p] && pick_settled[p]) && (pick_ready[p] && !pick_locked[p]);
+      pick_granted[p] = |(pick_q[p] & granted_vec);
+      pick_failed[p]  = |(pick_q[p] & failed_q);
+      pick_strict[p]  = |(pick_q[p] & strict_q);
+      pick_last[p]    = |(pick_q[p] & last_q);
+      pick_idx[p]     = encode(pick_q[p]);
+    end
+
+    // Relaxed picks must also still be in relaxed_ready
+    for (int unsigned p = PICK_RELAXED_FIRST; p < PICKS; p++) begin
+      pick_open[p] = (pick_live[p] && pick_settled[p]) &&
+          (pick_ready[p] && pick_relaxed[p]) && !pick_locked[p];
     end
   end
 
@@ -389,51 +463,74 @@ module agl_wr_order
   // Head
   // --------------------------------------------------------------------------
 
-  logic head_from_second;
-  logic head_valid;
-  idx_t head_idx;
+  logic     head_from_second;
+  logic     head_valid;
+  trk_vec_t head_onehot;
+  idx_t     head_idx;
+  logic     head_open;
+  logic     head_locked;
+  logic     head_granted;
+  logic     head_failed;
+  logic     head_strict;
+  logic     head_last;
 
-  assign head_from_second = s2_valid_q && (s2_trk_q == oldest_idx_q);
-  assign head_valid       = head_from_second ? second_valid_q : oldest_valid_q;
-  assign head_idx         = head_from_second ? second_idx_q : oldest_idx_q;
+  assign head_from_second = s2_valid_q && (|(s2_onehot_q & pick_q[PICK_OLDEST]));
+
+  always_comb begin
+    if (head_from_second) begin
+      head_valid   = pick_valid[PICK_SECOND];
+      head_onehot  = pick_q[PICK_SECOND];
+      head_idx     = pick_idx[PICK_SECOND];
+      head_open    = pick_open[PICK_SECOND];
+      head_locked  = pick_locked[PICK_SECOND];
+      head_granted = pick_granted[PICK_SECOND];
+      head_failed  = pick_failed[PICK_SECOND];
+      head_strict  = pick_strict[PICK_SECOND];
+      head_last    = pick_last[PICK_SECOND];
+    end else begin
+      head_valid   = pick_valid[PICK_OLDEST];
+      head_onehot  = pick_q[PICK_OLDEST];
+      head_idx     = pick_idx[PICK_OLDEST];
+      head_open    = pick_open[PICK_OLDEST];
+      head_locked  = pick_locked[PICK_OLDEST];
+      head_granted = pick_granted[PICK_OLDEST];
+      head_failed  = pick_failed[PICK_OLDEST];
+      head_strict  = pick_strict[PICK_OLDEST];
+      head_last    = pick_last[PICK_OLDEST];
+    end
+  end
 
   // ==========================================================================
   // Containment
   // ==========================================================================
-  // Both head candidates are checked in parallel from flops, and the result
-  // is picked by head_from_second, to keep the window compare off the front
-  // of the select path.
+  // Both head candidates are checked in parallel, and head_from_second
+  // picks the result, to keep the window compares off the select path.
 
   seq_t check_seq      [CHECKS];
-  logic check_hit      [CHECKS];
   logic head_contained;
   logic fail_strict;
   logic fail_relaxed;
   logic select_last;
-  seq_t head_seq;
+  logic head_check;
 
-  assign check_seq[CHECK_OLDEST] = seq_q[oldest_idx_q];
-  assign check_seq[CHECK_SECOND] = seq_q[second_idx_q];
-  assign head_seq = head_from_second ? check_seq[CHECK_SECOND] : check_seq[CHECK_OLDEST];
-  assign head_contained          = strict_q[head_idx] &&
-                                   (head_from_second ? check_hit[CHECK_SECOND]
-                                                     : check_hit[CHECK_OLDEST]);
+  assign check_seq  = check_seq_q;
+  assign head_check = head_from_second ? 1'(CHECK_SECOND) : 1'(CHECK_OLDEST);
 
   agl_wr_contain #(
       .CHECKS(CHECKS)
   ) u_contain (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .select_last_i (select_last),
-      .select_seq_i  (head_seq),
-      .fail_strict_i (fail_strict),
-      .fail_seq_i    (head_seq),
-      .fail_relaxed_i(fail_relaxed),
-      .clear_i       (contain_clear_i),
-      .clear_seq_i   (strict_seq_i),
-      .check_seq_i   (check_seq),
-      .contained_o   (check_hit),
-      .contain_o     (contain_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_strict_i   (head_strict),
+      .head_check_i    (head_check),
+      .head_contained_o(head_contained),
+      .select_last_i   (select_last),
+      .fail_strict_i   (fail_strict),
+      .fail_relaxed_i  (fail_relaxed),
+      .clear_i         (contain_clear_i),
+      .clear_seq_i     (strict_seq_i),
+      .check_seq_i     (check_seq),
+      .contain_o       (contain_o)
   );
 
   // ==========================================================================
@@ -441,70 +538,162 @@ module agl_wr_order
   // ==========================================================================
   // Priority is a forced commit, then the head, then the oldest ready
   // relaxed line. A tracker under a snoop query is locked out for the cycle.
+  // Each of the three candidates is judged on its own facts, and only the
+  // winner is encoded for S2.
 
-  logic [IDX_WIDTH:0] forced_enc;
-  logic               forced_hit;
-  idx_t               forced_idx;
-  logic               head_hit;
-  logic               relaxed_first_hit;
-  logic               relaxed_second_hit;
-  logic               relaxed_hit;
-  idx_t               relaxed_idx;
-  logic               select_hit;
-  logic               select_forced;
-  logic               select_is_head;
-  logic               select_contained;
-  logic               select_data;
-  logic               select_failed;
-
-  function automatic logic locked(input idx_t idx);
-    return snp_query_valid_i && (query_idx == idx);
-  endfunction
-
-  assign forced_enc = find_first(forced_q & ready);
-  assign {forced_hit, forced_idx} = forced_enc;
-
-  assign head_hit = head_valid && ready[head_idx] && !locked(head_idx);
-  assign relaxed_first_hit = relaxed_first_valid_q && relaxed_ready[relaxed_first_idx_q] && !locked(
-      relaxed_first_idx_q
-  );
-  assign relaxed_second_hit = relaxed_second_valid_q &&
-                              relaxed_ready[relaxed_second_idx_q] &&
-                              !locked(
-      relaxed_second_idx_q
-  );
-  assign relaxed_hit = relaxed_first_hit || relaxed_second_hit;
-  assign relaxed_idx = relaxed_first_hit ? relaxed_first_idx_q : relaxed_second_idx_q;
-
-  assign select_forced = forced_hit;
+  // Forced candidate, found with its facts in one tree. A forced tracker
+  // is granted and not merging until it is selected, so it is always ready
+  // and the search leaves ready out (a_forced_ready_all).
+  trk_vec_t     forced_found;
+  idx_t         forced_index  [WR_TRACKERS];
+  forced_fact_t forced_fact   [WR_TRACKERS];
+  logic         forced_hit;
+  idx_t         forced_idx;
+  forced_fact_t forced_pick;
+  trk_vec_t     forced_onehot;
 
   always_comb begin
-    select_hit = 1'b1;
-    if (forced_hit) begin
-      select_idx = forced_idx;
-    end else if (head_hit) begin
-      select_idx = head_idx;
-    end else if (relaxed_hit) begin
-      select_idx = relaxed_idx;
-    end else begin
-      select_hit = 1'b0;
-      select_idx = head_idx;
+    forced_found = forced_q;
+    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+      forced_index[i] = idx_t'(i);
+      forced_fact[i] = '{
+          granted: granted_vec[i],
+          failed: failed_q[i],
+          strict: strict_q[i],
+          last: last_q[i],
+          oldest: pick_q[PICK_OLDEST][i],
+          second: pick_q[PICK_SECOND][i]
+      };
+    end
+    for (int unsigned width = WR_TRACKERS >> 1; width >= 1; width = width >> 1) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        forced_index[k] = forced_found[2*k] ? forced_index[2*k] : forced_index[2*k+1];
+        forced_fact[k]  = forced_found[2*k] ? forced_fact[2*k] : forced_fact[2*k+1];
+        forced_found[k] = forced_found[2*k] | forced_found[2*k+1];
+      end
+    end
+    forced_hit  = forced_found[0];
+    forced_idx  = forced_index[0];
+    forced_pick = forced_fact[0];
+    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+      forced_onehot[i] = (forced_idx == idx_t'(i));
     end
   end
 
-  assign select_is_head = head_valid && (select_idx == head_idx);
-  assign select_contained = select_is_head && head_contained;
-  assign select_failed = failed_q[select_idx] || select_contained;
-  assign select_data = (state_q[select_idx] == TRK_GRANTED) && !select_failed;
-  assign select_valid = select_hit && (!select_data || dato_credit_i);
-  assign dato_reserve_o = select_valid && select_data;
+  // Relaxed candidate
+  logic     relaxed_first_hit;
+  logic     relaxed_hit;
+  trk_vec_t relaxed_onehot;
+  idx_t     relaxed_idx;
+  logic     relaxed_granted;
 
-  // Containment events and the selected strict sequence. Strict lines are
-  // selected only as the head, so the head's number is theirs.
-  assign fail_strict  = select_valid && strict_q[select_idx] && failed_q[select_idx] &&
-                        !select_contained;
-  assign fail_relaxed = select_valid && !strict_q[select_idx] && failed_q[select_idx];
-  assign select_last = select_valid && strict_q[select_idx] && last_q[select_idx];
+  assign relaxed_first_hit = pick_open[PICK_RELAXED_FIRST];
+  assign relaxed_hit = pick_open[PICK_RELAXED_FIRST] || pick_open[PICK_RELAXED_SECOND];
+  assign relaxed_onehot = relaxed_first_hit ? pick_q[PICK_RELAXED_FIRST] :
+                                              pick_q[PICK_RELAXED_SECOND];
+  assign relaxed_idx = relaxed_first_hit ? pick_idx[PICK_RELAXED_FIRST] :
+                                           pick_idx[PICK_RELAXED_SECOND];
+
+  // A relaxed pick that hits has not failed
+  assign relaxed_granted = relaxed_first_hit ? pick_granted[PICK_RELAXED_FIRST] :
+                                               pick_granted[PICK_RELAXED_SECOND];
+
+  // Containment reaches a candidate only through the head. A relaxed pick
+  // is never strict, so it is never the contained head.
+  logic forced_is_head;
+  logic head_hit;
+
+  assign forced_is_head = head_from_second ? forced_pick.second : forced_pick.oldest;
+  assign head_hit       = head_open;
+
+  // Winner
+  logic select_hit;
+  logic select_forced;
+
+  always_comb begin
+    select_hit    = 1'b1;
+    select_forced = 1'b0;
+    if (forced_hit) begin
+      select_forced = 1'b1;
+      select_idx    = forced_idx;
+      select_onehot = forced_onehot;
+    end else if (head_hit) begin
+      select_idx    = head_idx;
+      select_onehot = head_onehot;
+    end else begin
+      select_hit    = relaxed_hit;
+      select_idx    = relaxed_hit ? relaxed_idx : head_idx;
+      select_onehot = relaxed_onehot;
+    end
+  end
+
+  // Outcome of one candidate, as if it wins
+  function automatic outcome_t judge(input logic hit, input logic granted, input logic failed,
+                                     input logic strict, input logic last, input logic contained);
+    outcome_t outcome;
+    logic     data;
+    logic     go;
+
+    data                 = granted && !failed && !contained;
+    go                   = hit && (!data || dato_credit_i);
+    outcome.valid        = go;
+    outcome.data         = go && data;
+    outcome.contained    = contained;
+    outcome.failed       = failed || contained;
+    outcome.fail_strict  = go && (strict && failed && !contained);
+    outcome.fail_relaxed = go && (!strict && failed);
+    outcome.last         = go && (strict && last);
+    return outcome;
+  endfunction
+
+  // Outcome of the winner. It is worked out for both values of
+  // head_contained, which arrives last, and picked at the end.
+  function automatic outcome_t decide(input logic contained);
+    outcome_t forced_outcome;
+    outcome_t head_outcome;
+    outcome_t relaxed_outcome;
+
+    forced_outcome = judge(
+        1'b1,
+        forced_pick.granted,
+        forced_pick.failed,
+        forced_pick.strict,
+        forced_pick.last,
+        forced_is_head && contained
+    );
+    head_outcome = judge(1'b1, head_granted, head_failed, head_strict, head_last, contained);
+    relaxed_outcome = judge(relaxed_hit, relaxed_granted, 1'b0, 1'b0, 1'b0, 1'b0);
+
+    if (forced_hit) begin
+      return forced_outcome;
+    end else if (head_hit) begin
+      return head_outcome;
+    end
+    return relaxed_outcome;
+  endfunction
+
+  outcome_t outcome_open;
+  outcome_t outcome_contained;
+  outcome_t outcome;
+  logic     select_contained;
+  logic     select_failed;
+  logic     select_data;
+
+  assign outcome_open      = decide(1'b0);
+  assign outcome_contained = decide(1'b1);
+  assign outcome           = head_contained ? outcome_contained : outcome_open;
+
+  assign select_valid      = outcome.valid;
+  assign select_contained  = outcome.contained;
+  assign select_failed     = outcome.failed;
+  assign select_data       = outcome.data;
+  assign dato_reserve_o    = outcome.data;
+
+  // Containment events. Strict lines are selected only as the head, so the
+  // head's number is theirs.
+  assign fail_strict       = outcome.fail_strict;
+  assign fail_relaxed      = outcome.fail_relaxed;
+  assign select_last       = outcome.last;
 
   // ==========================================================================
   // Snoop query
@@ -519,7 +708,7 @@ module agl_wr_order
   assign query_granted = (state_q[query_idx] == TRK_GRANTED) ||
                          (grant_valid_i && (grant_idx == query_idx) && !grant_i.merging &&
                           (state_q[query_idx] == TRK_WAIT));
-  assign query_is_head = head_valid && (head_idx == query_idx);
+  assign query_is_head = head_locked;
 
   assign snp_query_busy_o = snp_query_valid_i &&
                             ((state_q[query_idx] == TRK_SELECTED) || forced_q[query_idx] ||
@@ -527,7 +716,6 @@ module agl_wr_order
   assign snp_query_eligible_o = snp_query_valid_i && query_granted && !merging_q[query_idx] &&
                                 !failed_q[query_idx] && !snp_query_busy_o &&
                                 (!strict_q[query_idx] || (query_is_head && !head_contained));
-
   // ==========================================================================
   // Commit pipeline
   // ==========================================================================
@@ -556,6 +744,7 @@ module agl_wr_order
     if (!rst_ni) begin
       s2_valid_q   <= 1'b0;
       s2_trk_q     <= '0;
+      s2_onehot_q  <= '0;
       s2_forced_q  <= 1'b0;
       s2_data_q    <= 1'b0;
       s2_failed_q  <= 1'b0;
@@ -571,6 +760,7 @@ module agl_wr_order
     end else begin
       s2_valid_q   <= select_valid;
       s2_trk_q     <= select_idx;
+      s2_onehot_q  <= select_valid ? select_onehot : '0;
       s2_forced_q  <= select_forced;
       s2_data_q    <= select_data;
       s2_failed_q  <= select_failed;
@@ -707,6 +897,9 @@ module agl_wr_order
   end
 
   // head
+  logic select_is_head;
+  assign select_is_head = head_valid && (select_idx == head_idx);
+
   `AGL_ASSERT(a_head_is_oldest, head_valid |-> (ref_oldest_valid && (head_idx == ref_oldest_idx)))
   `AGL_ASSERT(a_head_lag_only_after_entry, (ref_oldest_valid && !head_valid) |-> ($past
                                            (line_valid_i) && (ref_oldest_idx == $past(line_idx))))
@@ -775,6 +968,7 @@ module agl_wr_order
               snp_drop_i |-> (snp_query_valid_i && !snp_query_eligible_o && !snp_query_busy_o))
   `AGL_ASSERT(a_force_or_drop, !(snp_force_i && snp_drop_i))
   `AGL_ASSERT(a_forced_ready, (|forced_q) |-> (|(forced_q & ready)))
+  `AGL_ASSERT(a_forced_ready_all, (forced_q & ~ready) == '0)
 
   // outputs
   `AGL_ASSERT_KNOWN(a_retire_known, retire_valid_o, retire_o)
