@@ -122,9 +122,28 @@ def fault(text):
     return None
 
 
+def append(unit, kind):
+    """Add one row for a unit and class, drawn from lines not yet in the table."""
+    lines = TABLE.read_text().splitlines()
+    taken = {(line.split("\t")[3], line.split("\t")[6]) for line in lines[2:]}
+    ident = max(int(line.split("\t")[0][1:]) for line in lines[2:]) + 1
+    rows = [row for row in candidates(unit) if row[2] == kind and (row[0], row[3].strip()) not in taken]
+    key = shuf([f"{file}:{number}" for file, number, _, _ in rows], 1)[0]
+    file, number = key.rsplit(":", 1)
+    text = next(t for f, n, _, t in rows if f == file and n == int(number))
+    name, new = fault(text)
+    lines.append("\t".join([f"M{ident:02d}", unit, kind, file, number, name,
+                             text.strip(), new.strip(), "", "not run"]))
+    TABLE.write_text("\n".join(lines) + "\n")
+    print(f"appended M{ident:02d} for {unit} {kind}")
+
+
 def main():
+    if len(sys.argv) == 4 and sys.argv[1] == "--append":
+        append(sys.argv[2], sys.argv[3])
+        return
     if TABLE.exists():
-        sys.exit(f"{TABLE.relative_to(ROOT)} exists; later draws only append rows by hand")
+        sys.exit(f"{TABLE.relative_to(ROOT)} exists; later draws only append rows (--append UNIT CLASS)")
     out = ["# Deliberate test bugs. Each row is applied only to a copy of the RTL "
            "under build/mutants, never to the product.",
            "id\tunit\tclass\tfile\tline\toperator\told\tnew\tcatching_test\tresult"]
