@@ -21,7 +21,7 @@ PARAMS_no_relaxed := RELAXED_EN=0
 vl_params   = $(foreach p,$(PARAMS_$(1)),-G$(p))
 sl_params   = $(foreach p,$(PARAMS_$(1)),-G $(p))
 
-.PHONY: all lint elab test model formal synth mutants clean
+.PHONY: all lint elab test model formal synth synth-reduced mutants clean
 
 all: lint elab test
 
@@ -76,6 +76,12 @@ formal:
 
 synth:
 	bash syn/synth.sh
+
+# Reduced sizes, for a timing figure while the full size is too slow to map
+SYNTH_REDUCED := WR_TRACKERS 32 RD_TRACKERS 32 LINE_RECORDS 64 B_SLOTS 64 AR_QUEUE 32
+
+synth-reduced:
+	AGL_SYN_WORK=$(CURDIR)/$(BUILD)/syn_reduced bash syn/synth.sh VERILOG_TOP_PARAMS="$(SYNTH_REDUCED)"
 
 clean:
 	rm -rf $(BUILD)

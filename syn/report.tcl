@@ -10,8 +10,12 @@ set units {u_rst_sync u_front u_order u_snoop u_read u_fabric g_merge.u_merge u_
 # ============================================================================
 # Endpoints
 # ============================================================================
-# Only data pins are timed, because the reset net is not buffered before
-# placement and its recovery checks say nothing yet.
+# Only D pins of flops and macro inputs are timed, because the reset net is
+# not buffered before placement and its recovery checks say nothing yet. For
+# the same reason paths from the reset synchronizer, whose output also gates
+# the port readies, are left to placement.
+
+set_false_path -from [get_cells u_rst_sync*]
 
 set macro_pins {}
 foreach inst [get_cells -quiet -filter "ref_name =~ fakeregfile*" *] {
@@ -21,7 +25,13 @@ foreach inst [get_cells -quiet -filter "ref_name =~ fakeregfile*" *] {
     }
   }
 }
-set data_pins [concat [all_registers -data_pins] $macro_pins]
+set flop_pins {}
+foreach pin [all_registers -data_pins] {
+  if {[get_property $pin lib_pin_name] == "D"} {
+    lappend flop_pins $pin
+  }
+}
+set data_pins [concat $flop_pins $macro_pins]
 
 proc unit_pins {pins prefix} {
   set selected {}
