@@ -1,0 +1,120 @@
+# Angelica-IOCB
+
+Angelica-IOCB is an I/O-coherent bridge from a 512-bit AXI4 slave port into a
+credit-flowed, directory-based coherent fabric. NIC and storage DMA engines
+write receive buffers, completion queues and doorbells through it into cached
+host memory. Posted strict writes become visible at the home in AXI acceptance
+order, so a consumer core never sees a flag before the data it guards.
+
+Every AXI burst is split into 64-byte lines. A write line holds a write
+tracker, asks the home for ownership of its line, and commits its data once it
+holds the grant and the ordering rules allow it. A read line waits until every
+older strict write has committed, reads the line from the home and returns
+through a per-ID reorder buffer. The specification is `doc/interface.rst`.
+
+```
+                 +--------------------------------------------------------------+
+  AXI4 AW/W/B -->| AXI front end  -->  write data / mask RAMs  <-- merge engine  |
+  (512-bit)      |   |  line close                 |  commit read       ^        |
+                 |   v                             v                    |        |
+                 | snoop and hazard  <------>  write ordering engine    |        |
+                 | (line CAM, chains,          (128 trackers, age       |        |
+                 |  snoop decision)             matrix, commit pipe)    |        |
+                 |   |  REQ.W / RSP.S              |  DAT.O             |        |
+                 |   v                             v                    |        |
+                 | fabric protocol engine (credits, retry, dispatch) ---+--------|--> REQ.W REQ.R RSP.S DAT.O
+                 |   ^                                                           |<-- SNP RSP.A RSP.C DAT.I
+  AXI4 AR/R  <-->| read engine (AR queue RAM, gate, 128 trackers, ROB, R gen)    |
+  APB4       <-->| control and status (registers, error log, quiesce)           |
+                 +--------------------------------------------------------------+
+```
+
+## Features
+
+- AXI4 slave with 512-bit data, 8-bit IDs, INCR and WRAP bursts up to 4 KiB,
+  unaligned starts, every AxSIZE, byte strobes and one relaxed-ordering bit in
+  AWUSER. FIXED and illegal WRAP bursts are answered SLVERR.
+- 128 write trackers, 256 line records, 256 B slots, 128 read trackers and a
+  128-entry AR queue, each a parameter.
+- Grant-then-commit with an age matrix, one commit per cycle from the head,
+  relaxed writes passing strict ones, and same-line chains.
+- Snoop cancellation with head protection, retry with age-ordered reissue and
+  a retry limit, timeouts with orphan records, and a containment window of
+  strict sequence numbers after a failed write.
+- Partial-line merge engine (`MERGE_EN`) and relaxed ordering (`RELAXED_EN`),
+  each removable at build time.
+- APB4 registers with an 8-entry error log, interrupt, and a quiesce-and-drain
+  handshake. The C register header is `sw/agl_iocb_regs.h`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | SystemVerilog, one folder per unit, with `.f` file lists (`rtl/agl_iocb.f` is the top) |
+| `dv/tb/`, `dv/tests/` | top-level cocotb testbench, home node model, reference model and tests |
+| `dv/unit/` | unit testbenches of the ordering engine, read reorder buffer and snoop unit |
+| `dv/protocol/` | Murphi models of the fabric protocol and of the hazard pipeline |
+| `dv/formal/` | SymbiYosys proofs of the ordering engine |
+| `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
+| `doc/` | specification and design review |
+| `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
+| `sw/` | C register header |
+
+## Building and testing
+
+The test command is `make lint elab test`, which CI runs through `.ci/run`.
+Verilator 5.052, slang, Yosys and Python 3 with the packages in
+`dv/requirements.txt` are needed.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default, no-merge and no-relaxed builds; waivers in `rtl/agl_iocb.vlt` |
+| `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets |
+| `make test` | unit and top-level tests, directed and random on fixed seeds, and the performance targets |
+| `make model` | rumur on the protocol models (outside CI) |
+| `make formal` | SymbiYosys proofs of a four-entry ordering engine (outside CI) |
+| `make mutants` | runs the mutant table (outside CI) |
+| `make synth` | OpenROAD flow synthesis and pre-placement timing on ASAP7 (outside CI) |
+
+## Measured results
+
+The figures below were measured by `make test` on the default build (full
+size). Each performance run covers at least 20,000 lines.
+
+| Target | Measured | Required |
+|---|---|---|
+| strict full-line writes, one ID, 4 KiB bursts, 80-cycle grants, no snoops | 0.995 lines per cycle (`test_write_throughput`) | at least 0.9 |
+| reads on 16 IDs, 100-cycle data latency | 0.994 lines per cycle (`test_read_throughput`) | at least 0.85 |
+| 50/50 mix, 1 to 64 full lines per transfer, about 6.5% of grants snooped | 1.881 lines per cycle, longest snoop 7 cycles (`test_mix_throughput_bursts`) | at least 1.2, no snoop over 24 cycles |
+| 50/50 mix, single-line transfers, about 6.6% of grants snooped | 1.860 lines per cycle, longest snoop 7 cycles (`test_mix_throughput_single`) | at least 1.2, no snoop over 24 cycles |
+
+Other results are listed below.
+
+| Check | Result |
+|---|---|
+| `make model` | four runs pass: snoop configuration 130,007 states in 9 s, retry configuration 1,343,434 states in 113 s, fault configuration 885,858 states in 57 s, pipeline model 42,352 states in 3 s |
+| `make formal` | ordering engine at four trackers: exactly-once in-order commit proved unbounded (abc pdr); a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached |
+| `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
+| `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 204,429 cells, 32,983 um2 including 19 macros, worst setup slack on flop D pins and macro inputs +712 ps at the slow corner before placement (2.604 ns clock) |
+| `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
+
+## Known issues
+
+Each entry below is a failing test, a missed target, an unmet check or a
+known weakness, with its reason. The failing tests stay in the suite and are
+marked in the runners' known-issue lists.
+
+| Item | Reason |
+|---|---|
+| full-size timing not shown | `make synth` of the full-size build did not finish (ABC mapping of about 873,000 gates, stopped after over 85 minutes). Only the reduced-size figure above exists, before placement and with paths from the reset synchronizer left to placement. |
+| full size far past a single layout | the default build is several hundred thousand cells (age matrix alone about 163,000 gates before mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
+| single-line mix with longer `COMP` latency | the B-slot budget case of the design review (single-line writes with a longer `COMP` latency) has no run yet. |
+| unit test `order-random_traffic-101` | it passes every reference check but misses its own coverage goal (2 forced commits where it asks for 5). |
+| CI time | `make test` takes about 11 minutes on an 8-core machine, over the ten-minute aim, and more on 2 cores. |
+| mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
+| coverage | the `coverage` target does not exist yet. |
+| two-bridge traces | `test_snoop_drops_queued_cancel` and `test_contained_retry_ends_record` need a second bridge and exist only as model traces. |
+| protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
+| one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
+| rare loss of head protection | when a plain `GRANT` and a `GRANT_DATA` arrive in the same cycle and a snoop meets the delayed `GRANT`, the snoop is answered `CANCELLED` even for the head. The protocol stays correct, at the cost of a re-request. |
+| reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
