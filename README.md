@@ -74,7 +74,8 @@ Verilator 5.052, slang, Yosys and Python 3 with the packages in
 | `make model` | rumur on the protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs of a four-entry ordering engine (outside CI) |
 | `make mutants` | runs the mutant table (outside CI) |
-| `make synth` | OpenROAD flow synthesis and pre-placement timing on ASAP7 (outside CI) |
+| `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 (outside CI) |
+| `make synth-reduced` | the same at reduced sizes (outside CI) |
 
 ## Measured results
 
