@@ -22,6 +22,8 @@ module agl_snoop_decide
     input  snp_tag_t decide_stag_i,
     input  wr_trk_t  decide_trk_i,
     input  logic     owner_granted_i,
+    input  logic     owner_retired_i,
+    input  logic     owner_retire_failed_i,
     input  logic     owner_grant_pending_i,
     input  logic     owner_cancel_queued_i,
     input  logic     query_eligible_i,
@@ -64,7 +66,6 @@ module agl_snoop_decide
   logic                         send_valid;
   logic                         rsp_load;
 
-  logic                         retire_now;
   logic                         park;
   logic                         answer_now;
   snp_status_e                  answer_status;
@@ -78,8 +79,8 @@ module agl_snoop_decide
   // ==========================================================================
   // A granted owner whose grant has not reached the ordering engine yet is
   // cancelled here alone, because the engine still sees its tracker waiting.
-
-  assign retire_now = retire_valid_i && (retire_trk_i == decide_trk_i);
+  // An owner whose tracker retired in the previous cycle is not queried. A
+  // failed retire there has queued a CANCEL, which the snoop replaces.
 
   always_comb begin
     force_o       = 1'b0;
@@ -91,14 +92,13 @@ module agl_snoop_decide
     answer_status = SNP_RSP_RELEASED;
 
     if (decide_valid_i) begin
-      if (owner_granted_i) begin
+      if (owner_retired_i) begin
+        replace_o     = owner_retire_failed_i;
+        answer_now    = 1'b1;
+        answer_status = owner_retire_failed_i ? SNP_RSP_CANCELLED : SNP_RSP_RELEASED;
+      end else if (owner_granted_i) begin
         if (query_busy_i) begin
-          if (retire_now) begin
-            answer_now    = 1'b1;
-            answer_status = retire_failed_i ? SNP_RSP_CANCELLED : SNP_RSP_RELEASED;
-          end else begin
-            park = 1'b1;
-          end
+          park = 1'b1;
         end else if (query_eligible_i) begin
           force_o = 1'b1;
           park    = 1'b1;
@@ -157,9 +157,8 @@ module agl_snoop_decide
   assign rsp_load   = send_valid && (!rsp_valid_q || rsp_ready_i);
 
   always_comb begin
-    retire_absorb_o = decide_valid_i && owner_granted_i && query_busy_i && retire_now &&
-        retire_failed_i;
-    slot_state_d = slot_state_q;
+    retire_absorb_o = 1'b0;
+    slot_state_d    = slot_state_q;
     slot_status_d = slot_status_q;
 
     for (int unsigned s = 0; s < SLOTS; s++) begin

@@ -148,6 +148,7 @@ module agl_snoop_hazard
   logic                            lk_valid_q;
   logic                            lk_snoop_q;
   rec_sel_t                        lk_rec_q;
+  rec_vec_t                        lk_self_q;
   snp_tag_t                        lk_stag_q;
   rec_vec_t                        cam_qualify;
   logic                            cam_hit;
@@ -164,10 +165,18 @@ module agl_snoop_hazard
   rec_sel_t                        s2_rec_q;
   snp_tag_t                        s2_stag_q;
   logic                            query_valid_q;
+  rec_vec_t                        query_state;
+  logic                            hit_query;
+  wr_trk_t                         hit_trk;
   wr_trk_t                         query_trk_q;
   logic                            query_retired;
   logic                            lk_retire_valid_q;
   wr_trk_t                         lk_retire_trk_q;
+  logic                            owner_retired;
+  logic                            s2_retire_now;
+  logic                            effect_requeue_q;
+  logic                            effect_end_q;
+  rec_sel_t                        effect_rec_q;
   rec_state_e                      s2_state;
   logic                            s2_owner;
   logic                            owner_granted;
@@ -178,7 +187,13 @@ module agl_snoop_hazard
   logic                            retire_absorb;
   logic       [SNP_COUNT_BITS-1:0] snp_count_q;
 
+  // Retire event, registered on entry
+  logic                            retire_valid_q;
+  wr_retire_t                      retire_q;
+
   // Inbound events
+  logic                            rspa_write;
+  logic                            gdata_write;
   rec_sel_t                        rspa_rec;
   logic                            grant_event;
   logic                            late_grant;
@@ -281,6 +296,25 @@ module agl_snoop_hazard
   end
 
   // ==========================================================================
+  // Retire event
+  // ==========================================================================
+  // Record state follows the retire one cycle after the ordering engine
+  // reports it. Tracker-indexed outputs (grant, fail, query) still watch the
+  // port itself, because a retired tracker can be reused at once.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+    end else begin
+      retire_valid_q <= retire_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    retire_q <= retire_i;
+  end
+
+  // ==========================================================================
   // Lookup pipeline
   // ==========================================================================
   // A snoop takes the lookup port ahead of a closing line. Cycle 1 compares
@@ -307,6 +341,7 @@ module agl_snoop_hazard
   always_ff @(posedge clk_i) begin
     if (lookup_fire) begin
       lk_rec_q  <= line_rec;
+      lk_self_q <= rec_onehot(1'b1, line_rec);
       lk_stag_q <= snp_i.stag;
     end
   end
@@ -314,7 +349,7 @@ module agl_snoop_hazard
   // Line lookups see the chain tail, and the record under lookup never
   // matches itself. A tail that ends in this cycle still hits, and the record
   // table wakes the new record one cycle later.
-  assign cam_qualify = lk_snoop_q ? owner_vec : (tail_q & live_vec & ~rec_onehot(1'b1, lk_rec_q));
+  assign cam_qualify = lk_snoop_q ? owner_vec : (tail_q & live_vec & ~lk_self_q);
 
   agl_line_cam #(
       .ENTRIES(LINE_RECORDS),
@@ -348,6 +383,28 @@ module agl_snoop_hazard
   // decision reads the owner state once more, because a grant or a commit
   // may have landed in between.
 
+  // The owner's fields are read through the one-hot hit vector rather than
+  // the encoded index, to keep the encode off these paths
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      query_state[r] = (state_q[r] == REC_REQUEST) || (state_q[r] == REC_GRANTED);
+    end
+  end
+
+  assign hit_query = |(cam_hit_vec & linked_q & query_state);
+
+  for (genvar b = 0; b < $bits(wr_trk_t); b++) begin : g_hit_trk
+    rec_vec_t column;
+
+    always_comb begin
+      for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+        column[r] = trk_q[r][b];
+      end
+    end
+
+    assign hit_trk[b] = |(column & cam_hit_vec);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q    <= 1'b0;
@@ -357,8 +414,7 @@ module agl_snoop_hazard
     end else begin
       s2_valid_q <= snoop_lookup;
       s2_hit_q <= snoop_lookup && cam_hit;
-      query_valid_q <= snoop_lookup && cam_hit && linked_q[cam_idx] &&
-          ((state_q[cam_idx] == REC_REQUEST) || (state_q[cam_idx] == REC_GRANTED));
+      query_valid_q <= snoop_lookup && hit_query;
       snp_count_q   <= snp_count_q + SNP_COUNT_BITS'(snp_fire) -
           SNP_COUNT_BITS'(snp_rsp_valid_o && snp_rsp_ready_i);
     end
@@ -368,26 +424,28 @@ module agl_snoop_hazard
     if (snoop_lookup) begin
       s2_rec_q    <= cam_idx;
       s2_stag_q   <= lk_stag_q;
-      query_trk_q <= trk_q[cam_idx];
+      query_trk_q <= hit_trk;
     end
   end
 
-  // A tracker that retired in the second lookup cycle may already be reused,
-  // so its query is suppressed. The record state at the decision already
-  // holds that retire.
+  // The record state at the decision holds retires up to two cycles back.
+  // A tracker that retired since the lookup may already be reused, so its
+  // query is suppressed. The last retire is bypassed into the decision
+  // (owner_retired), and the one before is already in the record state.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lk_retire_valid_q <= 1'b0;
     end else begin
-      lk_retire_valid_q <= retire_valid_i;
+      lk_retire_valid_q <= retire_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    lk_retire_trk_q <= retire_i.trk;
+    lk_retire_trk_q <= retire_q.trk;
   end
 
-  assign query_retired = lk_retire_valid_q && (lk_retire_trk_q == query_trk_q);
+  assign owner_retired = query_valid_q && retire_valid_q && (retire_q.trk == query_trk_q);
+  assign query_retired = owner_retired || (lk_retire_valid_q && (lk_retire_trk_q == query_trk_q));
   assign snp_query_valid_o = query_valid_q && !query_retired;
   assign snp_query_trk_o = query_trk_q;
 
@@ -399,10 +457,11 @@ module agl_snoop_hazard
   // cancels it there. Only when a GRANT_DATA takes the port is the grant
   // cancelled here alone, which is safe because such a grant never carries
   // a merge.
-  assign s2_retire = retire_valid_i && (retire_rec == s2_rec_q);
+  assign s2_retire_now = retire_valid_i && (rec_sel(retire_i.rec) == s2_rec_q);
+  assign s2_retire = s2_retire_now || (retire_valid_q && (retire_rec == s2_rec_q));
   assign snoop_grant = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] && !s2_retire;
-  assign owner_granted = s2_owner && (s2_state == REC_GRANTED) &&
-      (!gpend_q[s2_rec_q] || grant_now || s2_retire);
+  assign owner_granted = s2_owner && (s2_state == REC_GRANTED) && !owner_retired &&
+      (!gpend_q[s2_rec_q] || grant_now || s2_retire_now);
   assign owner_grant_pending = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] &&
       !grant_now && !s2_retire;
   assign owner_cancel_queued = s2_owner && (s2_state == REC_CANCEL_QUEUED);
@@ -416,6 +475,8 @@ module agl_snoop_hazard
       .decide_stag_i        (s2_stag_q),
       .decide_trk_i         (query_trk_q),
       .owner_granted_i      (owner_granted),
+      .owner_retired_i      (s2_owner && (s2_state == REC_GRANTED) && owner_retired),
+      .owner_retire_failed_i(retire_q.failed),
       .owner_grant_pending_i(owner_grant_pending),
       .owner_cancel_queued_i(owner_cancel_queued),
       .query_eligible_i     (snp_query_eligible_i),
@@ -424,14 +485,31 @@ module agl_snoop_hazard
       .drop_o               (snp_drop_o),
       .requeue_o            (snp_requeue),
       .replace_o            (snp_replace),
-      .retire_valid_i       (retire_valid_i),
-      .retire_trk_i         (retire_i.trk),
-      .retire_failed_i      (retire_i.failed),
+      .retire_valid_i       (retire_valid_q),
+      .retire_trk_i         (retire_q.trk),
+      .retire_failed_i      (retire_q.failed),
       .retire_absorb_o      (retire_absorb),
       .rsp_valid_o          (snp_rsp_valid_o),
       .rsp_ready_i          (snp_rsp_ready_i),
       .rsp_o                (snp_rsp_o)
   );
+
+  // The record table takes the decision one cycle later, to keep the
+  // ordering engine answers off the record update. Meanwhile the record is
+  // held out of the request queue, the grant delivery and the timeout pick.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      effect_requeue_q <= 1'b0;
+      effect_end_q     <= 1'b0;
+    end else begin
+      effect_requeue_q <= snp_requeue;
+      effect_end_q     <= snp_replace;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    effect_rec_q <= s2_rec_q;
+  end
 
   // ==========================================================================
   // Inbound events
@@ -441,57 +519,68 @@ module agl_snoop_hazard
       .LINE_RECORDS(LINE_RECORDS),
       .MERGE_EN    (MERGE_EN)
   ) u_inbound (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .state_i        (state_q),
-      .trk_i          (trk_q),
-      .linked_i       (linked_q),
-      .late_i         (late_q),
-      .rspa_valid_i   (rspa_valid_i),
-      .rspa_i         (rspa_i),
-      .rspc_valid_i   (rspc_valid_i),
-      .rspc_i         (rspc_i),
-      .dati_valid_i   (dati_valid_i),
-      .dati_op_i      (dati_op_i),
-      .dati_tag_i     (dati_tag_i),
-      .reissue_valid_i(reissue_valid_i),
-      .reissue_tag_i  (reissue_tag_i),
-      .limit_valid_i  (limit_valid_i),
-      .limit_tag_i    (limit_tag_i),
-      .retire_valid_i (retire_valid_i),
-      .retire_i       (retire_i),
-      .retire_absorb_i(retire_absorb),
-      .snoop_valid_i  (s2_valid_q),
-      .snoop_rec_i    (s2_rec_q),
-      .rspa_rec_o     (rspa_rec),
-      .grant_o        (grant_event),
-      .late_grant_o   (late_grant),
-      .retry_o        (retry_event),
-      .error_o        (error_event),
-      .late_close_o   (late_close),
-      .dati_rec_o     (dati_rec),
-      .gdata_o        (gdata_event),
-      .late_gdata_o   (late_gdata),
-      .gdata_trk_o    (gdata_trk_o),
-      .rspc_rec_o     (rspc_rec),
-      .comp_o         (comp_event),
-      .comp_linked_o  (comp_linked),
-      .limit_rec_o    (limit_rec),
-      .limit_o        (limit_event),
-      .limit_linked_o (limit_linked),
-      .reissue_rec_o  (reissue_rec),
-      .reissue_o      (reissue_event),
-      .retire_rec_o   (retire_rec),
-      .retire_match_o (retire_match),
-      .retire_commit_o(retire_commit),
-      .retire_end_o   (retire_end),
-      .retire_mask_o  (retire_mask),
-      .timeout_fire_o (tout_fire),
-      .timeout_rec_o  (tout_idx),
-      .timeout_state_o(tout_state)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .state_i         (state_q),
+      .trk_i           (trk_q),
+      .linked_i        (linked_q),
+      .late_i          (late_q),
+      .rspa_valid_i    (rspa_valid_i),
+      .rspa_i          (rspa_i),
+      .rspc_valid_i    (rspc_valid_i),
+      .rspc_i          (rspc_i),
+      .dati_valid_i    (dati_valid_i),
+      .dati_op_i       (dati_op_i),
+      .dati_tag_i      (dati_tag_i),
+      .reissue_valid_i (reissue_valid_i),
+      .reissue_tag_i   (reissue_tag_i),
+      .limit_valid_i   (limit_valid_i),
+      .limit_tag_i     (limit_tag_i),
+      .retire_now_i    (retire_valid_i),
+      .retire_now_rec_i(rec_sel(retire_i.rec)),
+      .retire_valid_i  (retire_valid_q),
+      .retire_i        (retire_q),
+      .retire_absorb_i (retire_absorb),
+      .snoop_valid_i   (s2_valid_q),
+      .snoop_rec_i     (s2_rec_q),
+      .effect_valid_i  (effect_requeue_q || effect_end_q),
+      .effect_rec_i    (effect_rec_q),
+      .rspa_rec_o      (rspa_rec),
+      .grant_o         (grant_event),
+      .late_grant_o    (late_grant),
+      .retry_o         (retry_event),
+      .error_o         (error_event),
+      .late_close_o    (late_close),
+      .dati_rec_o      (dati_rec),
+      .gdata_o         (gdata_event),
+      .late_gdata_o    (late_gdata),
+      .gdata_trk_o     (gdata_trk_o),
+      .rspc_rec_o      (rspc_rec),
+      .comp_o          (comp_event),
+      .comp_linked_o   (comp_linked),
+      .limit_rec_o     (limit_rec),
+      .limit_o         (limit_event),
+      .limit_linked_o  (limit_linked),
+      .reissue_rec_o   (reissue_rec),
+      .reissue_o       (reissue_event),
+      .retire_rec_o    (retire_rec),
+      .retire_match_o  (retire_match),
+      .retire_commit_o (retire_commit),
+      .retire_end_o    (retire_end),
+      .retire_mask_o   (retire_mask),
+      .timeout_fire_o  (tout_fire),
+      .timeout_rec_o   (tout_idx),
+      .timeout_state_o (tout_state)
   );
 
   assign gdata_live_o = gdata_event;
+
+  // Operation decode for the record table, which qualifies each event with
+  // the record's own state
+  assign rspa_write = rspa_valid_i && !tag_is_rd(rspa_i.tag);
+  assign gdata_write = MERGE_EN && dati_valid_i && (dati_op_i == DATI_GRANT_DATA) && !tag_is_rd(
+      dati_tag_i
+  );
 
   // ==========================================================================
   // Record table
@@ -511,31 +600,41 @@ module agl_snoop_hazard
       .decide_rec_i     (lk_rec_q),
       .chain_hit_i      (cam_hit),
       .chain_pred_i     (cam_idx),
+      .chain_pred_vec_i (cam_hit_vec),
       .request_sent_i   (request_sent),
       .grant_sent_i     (grant_sent),
+      .rspa_grant_op_i  (rspa_write && (rspa_i.op == RSPA_GRANT)),
+      .rspa_retry_op_i  (rspa_write && (rspa_i.op == RSPA_RETRY)),
+      .rspa_error_op_i  (rspa_write && (rspa_i.op == RSPA_ERROR)),
       .rspa_grant_i     (grant_event),
       .rspa_late_grant_i(late_grant),
       .rspa_retry_i     (retry_event),
       .rspa_error_i     (error_event),
       .rspa_rec_i       (rspa_rec),
+      .gdata_op_i       (gdata_write),
       .gdata_grant_i    (gdata_event),
       .gdata_late_i     (late_gdata),
       .gdata_poison_i   (dati_poison_i),
       .gdata_rec_i      (dati_rec),
+      .limit_op_i       (limit_valid_i && !tag_is_rd(limit_tag_i)),
       .limit_i          (limit_linked),
       .limit_rec_i      (limit_rec),
+      .reissue_op_i     (reissue_valid_i && !tag_is_rd(reissue_tag_i)),
       .reissue_i        (reissue_event),
       .reissue_rec_i    (reissue_rec),
+      .comp_error_op_i  (rspc_valid_i && !tag_is_rd(rspc_i.tag) && (rspc_i.status == COMP_ERROR)),
       .comp_error_i     (comp_linked && (rspc_i.status == COMP_ERROR)),
       .comp_rec_i       (rspc_rec),
-      .retire_valid_i   (retire_valid_i),
-      .retire_trk_i     (retire_i.trk),
+      .retire_valid_i   (retire_valid_q),
+      .retire_trk_i     (retire_q.trk),
+      .retire_now_i     (retire_valid_i),
+      .retire_now_trk_i (retire_i.trk),
       .retire_match_i   (retire_match),
       .retire_commit_i  (retire_commit),
       .retire_absorb_i  (retire_absorb),
       .retire_rec_i     (retire_rec),
-      .snoop_requeue_i  (snp_requeue),
-      .snoop_rec_i      (s2_rec_q),
+      .snoop_requeue_i  (effect_requeue_q),
+      .snoop_rec_i      (effect_rec_q),
       .timeout_fire_i   (tout_fire),
       .timeout_rec_i    (tout_idx),
       .end_valid_i      (end_valid),
@@ -574,41 +673,49 @@ module agl_snoop_hazard
   // Request queue and grant delivery
   // ==========================================================================
 
-  assign hold_vec = retire_mask | rec_onehot(s2_valid_q, s2_rec_q);
+  assign hold_vec = retire_mask | rec_onehot(
+      s2_valid_q, s2_rec_q
+  ) | rec_onehot(
+      effect_requeue_q || effect_end_q, effect_rec_q
+  );
 
   agl_snoop_request #(
       .LINE_RECORDS(LINE_RECORDS)
   ) u_request (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .state_i       (state_q),
-      .trk_i         (trk_q),
-      .age_i         (age_q),
-      .full_i        (full_q),
-      .credited_i    (credited_q),
-      .merging_i     (merging_q),
-      .pend_i        (pend_q),
-      .gpend_i       (gpend_q),
-      .request_hold_i(hold_vec),
-      .retire_valid_i(retire_valid_i),
-      .retire_rec_i  (retire_rec),
-      .request_sent_o(request_sent),
-      .request_pick_o(request_pick),
-      .cancel_sent_o (cancel_sent),
-      .request_addr_i(wreq_addr),
-      .wreq_valid_o  (wreq_valid_o),
-      .wreq_ready_i  (wreq_ready_i),
-      .wreq_o        (wreq_o),
-      .rspa_grant_i  (grant_event),
-      .rspa_rec_i    (rspa_rec),
-      .gdata_grant_i (gdata_event),
-      .gdata_rec_i   (dati_rec),
-      .snoop_grant_i (snoop_grant),
-      .snoop_rec_i   (s2_rec_q),
-      .snoop_sent_o  (grant_now),
-      .grant_sent_o  (grant_sent),
-      .grant_valid_o (grant_valid_o),
-      .grant_o       (grant_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .state_i         (state_q),
+      .trk_i           (trk_q),
+      .age_i           (age_q),
+      .full_i          (full_q),
+      .credited_i      (credited_q),
+      .merging_i       (merging_q),
+      .pend_i          (pend_q),
+      .gpend_i         (gpend_q),
+      .request_hold_i  (hold_vec),
+      .retire_now_i    (retire_valid_i),
+      .retire_now_rec_i(rec_sel(retire_i.rec)),
+      .retire_valid_i  (retire_valid_q),
+      .retire_rec_i    (retire_rec),
+      .grant_hold_i    (effect_requeue_q),
+      .grant_hold_rec_i(effect_rec_q),
+      .request_sent_o  (request_sent),
+      .request_pick_o  (request_pick),
+      .cancel_sent_o   (cancel_sent),
+      .request_addr_i  (wreq_addr),
+      .wreq_valid_o    (wreq_valid_o),
+      .wreq_ready_i    (wreq_ready_i),
+      .wreq_o          (wreq_o),
+      .rspa_grant_i    (grant_event),
+      .rspa_rec_i      (rspa_rec),
+      .gdata_grant_i   (gdata_event),
+      .gdata_rec_i     (dati_rec),
+      .snoop_grant_i   (snoop_grant),
+      .snoop_rec_i     (s2_rec_q),
+      .snoop_sent_o    (grant_now),
+      .grant_sent_o    (grant_sent),
+      .grant_valid_o   (grant_valid_o),
+      .grant_o         (grant_o)
   );
 
   // ==========================================================================
@@ -622,7 +729,7 @@ module agl_snoop_hazard
     end_valid[END_LIMIT]  = limit_event;
     end_valid[END_CANCEL] = cancel_sent;
     end_valid[END_RETIRE] = retire_end;
-    end_valid[END_SNOOP]  = snp_replace;
+    end_valid[END_SNOOP]  = effect_end_q;
     end_valid[END_CHAIN]  = chain_pick;
 
 
@@ -632,7 +739,7 @@ module agl_snoop_hazard
     end_rec[END_LIMIT]    = limit_rec;
     end_rec[END_CANCEL]   = rec_sel(wreq_o.rec);
     end_rec[END_RETIRE]   = retire_rec;
-    end_rec[END_SNOOP]    = s2_rec_q;
+    end_rec[END_SNOOP]    = effect_rec_q;
     end_rec[END_CHAIN]    = chain_idx;
 
   end
@@ -689,8 +796,8 @@ module agl_snoop_hazard
   assign idle_o = idle_q;
 
   logic unused_signals;
-  assign unused_signals = ^{pool_empty, release_gnt, cam_hit_vec, cam_match_vec,
-                            line_i.strict, line_i.last, line_i.seq, retire_i.forced};
+  assign unused_signals = ^{pool_empty, release_gnt, cam_match_vec,
+                            line_i.strict, line_i.last, line_i.seq, retire_q.forced};
 
   // ==========================================================================
   // Assertions

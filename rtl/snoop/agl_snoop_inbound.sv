@@ -36,11 +36,15 @@ module agl_snoop_inbound
     input fab_tag_t  limit_tag_i,
 
     // Ordering engine and snoop decision
+    input logic                      retire_now_i,
+    input logic       [REC_BITS-1:0] retire_now_rec_i,
     input logic                      retire_valid_i,
     input wr_retire_t                retire_i,
     input logic                      retire_absorb_i,
     input logic                      snoop_valid_i,
     input logic       [REC_BITS-1:0] snoop_rec_i,
+    input logic                      effect_valid_i,
+    input logic       [REC_BITS-1:0] effect_rec_i,
 
     // RSP.A
     output logic [REC_BITS-1:0] rspa_rec_o,
@@ -235,8 +239,10 @@ module agl_snoop_inbound
       rspc_valid_i ||
       (limit_valid_i && (limit_rec == tout_rec_q)) ||
       (reissue_valid_i && (reissue_rec == tout_rec_q)) ||
+      (retire_now_i && (retire_now_rec_i == tout_rec_q)) ||
       (retire_valid_i && (retire_rec == tout_rec_q)) ||
-      (snoop_valid_i && (snoop_rec_i == tout_rec_q));
+      (snoop_valid_i && (snoop_rec_i == tout_rec_q)) ||
+      (effect_valid_i && (effect_rec_i == tout_rec_q));
   assign tout_fire = tout_cand_q && late_i[tout_rec_q] && linked_i[tout_rec_q] && !tout_conflict;
 
   // ==========================================================================

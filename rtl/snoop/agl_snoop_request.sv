@@ -26,8 +26,12 @@ module agl_snoop_request
 
     // Records held back this cycle
     input logic [LINE_RECORDS-1:0] request_hold_i,
+    input logic                    retire_now_i,
+    input logic [    REC_BITS-1:0] retire_now_rec_i,
     input logic                    retire_valid_i,
     input logic [    REC_BITS-1:0] retire_rec_i,
+    input logic                    grant_hold_i,
+    input logic [    REC_BITS-1:0] grant_hold_rec_i,
 
     // Request queue
     output logic       [LINE_RECORDS-1:0] request_sent_o,
@@ -65,6 +69,12 @@ module agl_snoop_request
   endfunction
 
   rec_vec_t                   wreq_req;
+  logic                       cand_valid_q;
+  rec_vec_t                   cand_vec_q;
+  rec_sel_t                   cand_idx_q;
+  logic                       cand_ok;
+  logic                       cand_take;
+  logic                       cand_next;
   rec_vec_t                   wreq_gnt;
   rec_sel_t                   wreq_idx;
   logic                       wreq_pick;
@@ -98,13 +108,19 @@ module agl_snoop_request
   // ==========================================================================
   // Request queue
   // ==========================================================================
-  // Pending requests are picked round robin into one output register. A
-  // record that retires or meets a snoop decision this cycle is held back.
-  // The pick is used as a one-hot select, so no index decode follows it.
+  // Pending requests are picked round robin one cycle ahead into a candidate
+  // register. The candidate loads the output register only if its record
+  // still waits and is not held back in that cycle, so the record table sees
+  // the send from a register. A record that retires or meets a snoop
+  // decision is held back. The hold is checked only on the candidate, which
+  // keeps it off the round-robin pick, and a held candidate is replaced.
 
-  assign wreq_req  = pend_i & ~request_hold_i;
+  assign cand_ok   = cand_valid_q && |(cand_vec_q & pend_i & ~request_hold_i);
   assign wreq_load = !wreq_valid_q || wreq_ready_i;
   assign wreq_fire = wreq_valid_q && wreq_ready_i;
+  assign cand_take = cand_ok && wreq_load;
+  assign cand_next = !cand_ok || wreq_load;
+  assign wreq_req  = pend_i & ~(cand_vec_q &{LINE_RECORDS{cand_valid_q}});
 
   agl_rr_arb #(
       .N(LINE_RECORDS)
@@ -112,12 +128,29 @@ module agl_snoop_request
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (wreq_req),
-      .advance_i  (wreq_load),
+      .advance_i  (cand_next),
       .gnt_o      (wreq_gnt),
       .gnt_idx_o  (wreq_idx),
       .gnt_valid_o(wreq_pick)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      cand_vec_q   <= '0;
+    end else if (cand_next) begin
+      cand_valid_q <= wreq_pick;
+      cand_vec_q   <= wreq_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cand_next) begin
+      cand_idx_q <= wreq_idx;
+    end
+  end
+
+  // Candidate fields
   always_comb begin
     for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
       cancel_vec[r] = (state_i[r] == REC_CANCEL_QUEUED);
@@ -133,23 +166,23 @@ module agl_snoop_request
       end
     end
 
-    assign pick_age[b] = |(column & wreq_gnt);
+    assign pick_age[b] = |(column & cand_vec_q);
   end
 
-  assign pick_cancel   = |(cancel_vec & wreq_gnt);
-  assign pick_full     = |(full_i & wreq_gnt);
-  assign pick_credited = |(credited_i & wreq_gnt);
+  assign pick_cancel   = |(cancel_vec & cand_vec_q);
+  assign pick_full     = |(full_i & cand_vec_q);
+  assign pick_credited = |(credited_i & cand_vec_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wreq_valid_q <= 1'b0;
     end else if (wreq_load) begin
-      wreq_valid_q <= wreq_pick;
+      wreq_valid_q <= cand_ok;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (wreq_load && wreq_pick) begin
+    if (cand_take) begin
       if (pick_cancel) begin
         wreq_q.kind <= WREQ_CANCEL;
       end else if (pick_full) begin
@@ -157,18 +190,21 @@ module agl_snoop_request
       end else begin
         wreq_q.kind <= WREQ_GRANT_PART;
       end
-      wreq_q.rec      <= rec_idx_t'(wreq_idx);
+      wreq_q.rec      <= rec_idx_t'(cand_idx_q);
       wreq_q.addr     <= request_addr_i;
       wreq_q.age      <= pick_age;
       wreq_q.credited <= pick_credited;
     end
   end
 
-  assign request_pick_o = wreq_gnt;
-  assign request_sent_o = wreq_gnt & {LINE_RECORDS{wreq_load}};
-  assign cancel_sent_o  = wreq_fire && (wreq_q.kind == WREQ_CANCEL);
-  assign wreq_valid_o   = wreq_valid_q;
-  assign wreq_o         = wreq_q;
+  assign request_pick_o = cand_vec_q;
+  // Same as the candidate vector gated by cand_take, but kept per record so
+  // that no reduction lies between the hold vector and the record table
+  assign request_sent_o = cand_vec_q & pend_i & ~request_hold_i &
+      {LINE_RECORDS{cand_valid_q && wreq_load}};
+  assign cancel_sent_o = wreq_fire && (wreq_q.kind == WREQ_CANCEL);
+  assign wreq_valid_o = wreq_valid_q;
+  assign wreq_o = wreq_q;
 
   // ==========================================================================
   // Grant delivery
@@ -203,14 +239,18 @@ module agl_snoop_request
     end
   end
 
-  // A grant is sent only while it is still waiting and its record is not
-  // retiring in this cycle
-  assign gdata_ready = gdata_valid_q && gpend_i[gdata_rec_q] &&
-      !(retire_valid_i && (retire_rec_i == gdata_rec_q));
-  assign rspa_ready = rspa_valid_q && gpend_i[rspa_rec_q] &&
-      !(retire_valid_i && (retire_rec_i == rspa_rec_q));
-  assign backlog_ready = backlog_valid_q && gpend_i[backlog_rec_q] &&
-      !(retire_valid_i && (retire_rec_i == backlog_rec_q));
+  // A grant is sent only while it is still waiting. The retire port and its
+  // registered copy both block it, because the record state clears the
+  // waiting grant only two cycles after the tracker retired. A grant that a
+  // snoop dropped last cycle is blocked as well.
+  function automatic logic blocked(rec_sel_t rec);
+    return (retire_now_i && (retire_now_rec_i == rec)) ||
+        (retire_valid_i && (retire_rec_i == rec)) || (grant_hold_i && (grant_hold_rec_i == rec));
+  endfunction
+
+  assign gdata_ready   = gdata_valid_q && gpend_i[gdata_rec_q] && !blocked(gdata_rec_q);
+  assign rspa_ready    = rspa_valid_q && gpend_i[rspa_rec_q] && !blocked(rspa_rec_q);
+  assign backlog_ready = backlog_valid_q && gpend_i[backlog_rec_q] && !blocked(backlog_rec_q);
 
   // Each source reads its own tracker, and the priority select comes last
   always_comb begin
@@ -252,11 +292,19 @@ module agl_snoop_request
       .gnt_valid_o(backlog_pick)
   );
 
-  assign snoop_sent_o  = snoop_grant_i && (!gdata_ready || (gdata_rec_q == snoop_rec_i));
-  assign grant_sent_o  = rec_onehot(send_valid, send_rec);
+  assign snoop_sent_o = snoop_grant_i && (!gdata_ready || (gdata_rec_q == snoop_rec_i));
+  assign grant_sent_o = rec_onehot(
+      gdata_ready, gdata_rec_q
+  ) | rec_onehot(
+      !gdata_ready && snoop_grant_i, snoop_rec_i
+  ) | rec_onehot(
+      !gdata_ready && !snoop_grant_i && rspa_ready, rspa_rec_q
+  ) | rec_onehot(
+      !gdata_ready && !snoop_grant_i && !rspa_ready && backlog_ready, backlog_rec_q
+  );
 
   assign grant_valid_o = send_valid;
-  assign grant_o       = send_grant;
+  assign grant_o = send_grant;
 
   logic unused_signals;
   assign unused_signals = ^{backlog_gnt};
@@ -266,11 +314,14 @@ module agl_snoop_request
   // ==========================================================================
 
   `AGL_ASSERT_HANDSHAKE(a_wreq, wreq_valid_o, wreq_ready_i, wreq_o)
+  `AGL_ASSERT(a_request_sent, request_sent_o == (cand_vec_q & {LINE_RECORDS{cand_take}}))
+  `AGL_ASSERT(a_candidate_onehot, $onehot0(cand_vec_q))
 
   // Merge done follows GRANT_DATA by two cycles, so its grant is never late
   `AGL_ASSERT(
       a_gdata_in_time,
-      gdata_valid_q |-> (send_valid && (send_rec == gdata_rec_q)) || !gpend_i[gdata_rec_q] || (retire_valid_i && (retire_rec_i == gdata_rec_q)))
+      gdata_valid_q |-> (send_valid && (send_rec == gdata_rec_q)) || !gpend_i[gdata_rec_q] || blocked(
+      gdata_rec_q))
   `AGL_ASSERT(a_snoop_sent, snoop_sent_o |-> (send_valid && (send_rec == snoop_rec_i)))
   `AGL_ASSERT(a_grant_waiting, grant_valid_o |-> gpend_i[send_rec])
   `AGL_ASSERT(a_snoop_grant_waiting, snoop_grant_i |-> gpend_i[snoop_rec_i])

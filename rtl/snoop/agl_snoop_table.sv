@@ -20,38 +20,48 @@ module agl_snoop_table
     input logic timeout_tick_i,
 
     // Line entry and hazard decision
-    input logic                    line_fire_i,
-    input logic     [REC_BITS-1:0] line_rec_i,
-    input wr_line_t                line_i,
-    input logic                    decide_i,
-    input logic     [REC_BITS-1:0] decide_rec_i,
-    input logic                    chain_hit_i,
-    input logic     [REC_BITS-1:0] chain_pred_i,
+    input logic                        line_fire_i,
+    input logic     [    REC_BITS-1:0] line_rec_i,
+    input wr_line_t                    line_i,
+    input logic                        decide_i,
+    input logic     [    REC_BITS-1:0] decide_rec_i,
+    input logic                        chain_hit_i,
+    input logic     [    REC_BITS-1:0] chain_pred_i,
+    input logic     [LINE_RECORDS-1:0] chain_pred_vec_i,
 
     // Request queue and grant delivery
     input logic [LINE_RECORDS-1:0] request_sent_i,
     input logic [LINE_RECORDS-1:0] grant_sent_i,
 
     // Inbound events
+    input logic                rspa_grant_op_i,
+    input logic                rspa_retry_op_i,
+    input logic                rspa_error_op_i,
     input logic                rspa_grant_i,
     input logic                rspa_late_grant_i,
     input logic                rspa_retry_i,
     input logic                rspa_error_i,
     input logic [REC_BITS-1:0] rspa_rec_i,
+    input logic                gdata_op_i,
     input logic                gdata_grant_i,
     input logic                gdata_late_i,
     input logic                gdata_poison_i,
     input logic [REC_BITS-1:0] gdata_rec_i,
+    input logic                limit_op_i,
     input logic                limit_i,
     input logic [REC_BITS-1:0] limit_rec_i,
+    input logic                reissue_op_i,
     input logic                reissue_i,
     input logic [REC_BITS-1:0] reissue_rec_i,
+    input logic                comp_error_op_i,
     input logic                comp_error_i,
     input logic [REC_BITS-1:0] comp_rec_i,
 
     // Retirement from the ordering engine
     input logic                   retire_valid_i,
     input wr_trk_t                retire_trk_i,
+    input logic                   retire_now_i,
+    input wr_trk_t                retire_now_trk_i,
     input logic                   retire_match_i,
     input logic                   retire_commit_i,
     input logic                   retire_absorb_i,
@@ -107,6 +117,7 @@ module agl_snoop_table
   // ==========================================================================
 
   localparam int unsigned TIMEOUT_AGE = 2;
+  localparam int unsigned STATE_EVENTS = 14;
 
   typedef logic [REC_BITS-1:0] rec_sel_t;
   typedef logic [LINE_RECORDS-1:0] rec_vec_t;
@@ -128,22 +139,53 @@ module agl_snoop_table
     return vec;
   endfunction
 
+  function automatic trk_vec_t trk_onehot(logic valid, trk_sel_t idx);
+    trk_vec_t vec;
+    vec      = '0;
+    vec[idx] = valid;
+    return vec;
+  endfunction
+
+  // State classes, indexed by state
+  localparam logic [15:0] OWNER_STATES = (16'd1 << REC_REQUEST) | (16'd1 << REC_GRANTED) |
+      (16'd1 << REC_COMMITTED) | (16'd1 << REC_CANCEL_QUEUED) | (16'd1 << REC_CANCEL_SENT);
+  localparam logic [15:0] TIMED_STATES = (16'd1 << REC_REQUEST) | (16'd1 << REC_RETRIED) |
+      (16'd1 << REC_COMMITTED);
+
+  // State written by each event of the next-state order
+  localparam rec_state_e STATE_VALUE[STATE_EVENTS] = '{
+      REC_CANCEL_SENT,
+      REC_REQUEST,
+      REC_GRANTED,
+      REC_CANCEL_QUEUED,
+      REC_RETRIED,
+      REC_GRANTED,
+      REC_CANCEL_QUEUED,
+      REC_QUEUED,
+      REC_IDLE,
+      REC_QUEUED,
+      REC_COMMITTED,
+      REC_DONE_WAIT,
+      REC_CANCEL_QUEUED,
+      REC_QUEUED
+  };
+
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
-  rec_state_e                 state_q        [LINE_RECORDS];
-  rec_state_e                 state_d        [LINE_RECORDS];
-  wr_trk_t                    trk_q          [LINE_RECORDS];
-  bslot_t                     bslot_q        [LINE_RECORDS];
-  axi_id_t                    id_q           [LINE_RECORDS];
-  age_t                       age_q          [LINE_RECORDS];
-  rec_sel_t                   succ_q         [LINE_RECORDS];
-  rec_sel_t                   succ_d         [LINE_RECORDS];
-  tout_age_t                  tage_q         [LINE_RECORDS];
-  tout_age_t                  tage_d         [LINE_RECORDS];
-  err_kinds_t                 err_pend_q     [LINE_RECORDS];
-  err_kinds_t                 err_pend_d     [LINE_RECORDS];
+  rec_state_e                 state_q           [LINE_RECORDS];
+  rec_state_e                 state_d           [LINE_RECORDS];
+  wr_trk_t                    trk_q             [LINE_RECORDS];
+  bslot_t                     bslot_q           [LINE_RECORDS];
+  axi_id_t                    id_q              [LINE_RECORDS];
+  age_t                       age_q             [LINE_RECORDS];
+  rec_sel_t                   succ_q            [LINE_RECORDS];
+  rec_sel_t                   succ_d            [LINE_RECORDS];
+  tout_age_t                  tage_q            [LINE_RECORDS];
+  tout_age_t                  tage_d            [LINE_RECORDS];
+  err_kinds_t                 err_pend_q        [LINE_RECORDS];
+  err_kinds_t                 err_pend_d        [LINE_RECORDS];
   rec_vec_t                   full_q;
   rec_vec_t                   empty_q;
   rec_vec_t                   tail_q;
@@ -180,15 +222,61 @@ module agl_snoop_table
   rec_sel_t                   chain_rec_q;
   rec_vec_t                   end_vec;
   rec_vec_t                   wake_vec;
-  rec_vec_t                   end_onehot     [   END_PORTS];
-  rec_vec_t                   wake_onehot    [   END_PORTS];
+  rec_vec_t                   end_onehot        [   END_PORTS];
+  rec_vec_t                   wake_onehot       [   END_PORTS];
+  logic       [END_PORTS-1:0] wake_valid_q;
+  rec_sel_t                   wake_rec_q        [   END_PORTS];
+  rec_vec_t                   timed_vec;
+  rec_vec_t                   restart_vec;
   logic                       link_valid_q;
   rec_sel_t                   link_rec_q;
   rec_sel_t                   link_pred_q;
   logic       [END_PORTS-1:0] end_valid_q;
-  rec_sel_t                   end_rec_q      [   END_PORTS];
+  rec_sel_t                   end_rec_q         [   END_PORTS];
   logic       [END_PORTS-1:0] link_end_hit;
   logic                       link_wake;
+
+  rec_vec_t                   line_vec;
+  rec_vec_t                   decide_vec;
+  rec_vec_t                   pred_vec;
+  rec_vec_t                   wait_vec;
+  rec_vec_t                   rspa_vec;
+  rec_vec_t                   gdata_vec;
+  rec_vec_t                   reissue_vec;
+  rec_vec_t                   requeue_vec;
+  rec_vec_t                   tout_vec;
+  rec_vec_t                   retire_vec;
+  rec_vec_t                   wait_state;
+  rec_vec_t                   cancel_state;
+  rec_vec_t                   timed_state;
+  rec_vec_t                   grant_state;
+  rec_vec_t                   retire_commit_vec;
+  rec_vec_t                   retire_other_vec;
+  rec_vec_t                   retire_wait_vec;
+  rec_vec_t                   retire_cancel_vec;
+  rec_vec_t                   retire_unlink_vec;
+  rec_vec_t                   wake_wait_vec;
+  rec_vec_t                   state_event       [STATE_EVENTS];
+  rec_state_e                 decide_state;
+  rec_vec_t                   pend_set;
+  rec_vec_t                   age_step;
+  rec_vec_t                   age_clear;
+  rec_vec_t                   age_full;
+  rec_vec_t                   error_vec;
+  rec_vec_t                   limit_vec;
+  rec_vec_t                   limit_hit_vec;
+  rec_vec_t                   comp_error_vec;
+  rec_vec_t                   grant_vec;
+  rec_vec_t                   late_grant_vec;
+  rec_vec_t                   retry_vec;
+  rec_vec_t                   gdata_grant_vec;
+  rec_vec_t                   gdata_late_vec;
+  rec_vec_t                   request_state;
+  rec_vec_t                   retried_state;
+  rec_vec_t                   commit_state;
+  rec_vec_t                   retire_trk;
+  rec_vec_t                   err_clear_vec;
+  trk_vec_t                   fail_set;
 
   // ==========================================================================
   // State classes
@@ -197,10 +285,9 @@ module agl_snoop_table
   always_comb begin
     for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
       live_o[r] = (state_q[r] != REC_FREE);
-      owner_o[r]        = (state_q[r] == REC_REQUEST) || (state_q[r] == REC_GRANTED) ||
-          (state_q[r] == REC_COMMITTED) || (state_q[r] == REC_CANCEL_QUEUED) ||
-          (state_q[r] == REC_CANCEL_SENT);
+      owner_o[r] = OWNER_STATES[state_q[r]];
       chain_done_vec[r] = (state_q[r] == REC_DONE_WAIT) && !pred_q[r];
+      timed_vec[r] = TIMED_STATES[state_q[r]];
       err_any_o[r] = |err_pend_q[r];
     end
   end
@@ -288,11 +375,28 @@ module agl_snoop_table
 
   assign link_wake = link_valid_q && (|link_end_hit);
 
+  // A successor is woken one cycle after its predecessor ends, from
+  // registered end ports, so the end events stay off the wake decode. The
+  // successor keeps waiting in between, because nothing else ends or wakes it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_valid_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < END_PORTS; p++) begin
+        wake_valid_q[p] <= end_valid_i[p] && succ_valid_q[end_rec_i[p]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < END_PORTS; p++) begin
+      wake_rec_q[p] <= succ_q[end_rec_i[p]];
+    end
+  end
+
   for (genvar p = 0; p < END_PORTS; p++) begin : g_end_onehot
-    assign end_onehot[p] = rec_onehot(end_valid_i[p], end_rec_i[p]);
-    assign wake_onehot[p] = rec_onehot(
-        end_valid_i[p] && succ_valid_q[end_rec_i[p]], succ_q[end_rec_i[p]]
-    );
+    assign end_onehot[p]  = rec_onehot(end_valid_i[p], end_rec_i[p]);
+    assign wake_onehot[p] = rec_onehot(wake_valid_q[p], wake_rec_q[p]);
   end
 
   always_comb begin
@@ -313,229 +417,185 @@ module agl_snoop_table
   // ==========================================================================
   // Next state
   // ==========================================================================
-  // Events are applied in order and a later one wins. A retirement follows
-  // the wake so that a failed waiting record stays finished, and ends come
-  // last.
+  // Every event is decoded into a record vector and the updates are combined
+  // in parallel. Where two events meet one record, the later one in the
+  // event order wins. A retirement follows the wake so that a failed waiting
+  // record stays finished, and an end overrides everything.
+
+  // Event vectors. Inbound events are qualified here per record with its own
+  // state, which keeps the indexed state reads of the scalar events out of
+  // the update.
+  assign line_vec    = rec_onehot(line_fire_i, line_rec_i);
+  assign decide_vec  = rec_onehot(decide_i, decide_rec_i);
+  assign pred_vec    = chain_pred_vec_i & {LINE_RECORDS{decide_i}};
+  assign wait_vec    = decide_vec & {LINE_RECORDS{chain_hit_i}};
+  assign requeue_vec = rec_onehot(snoop_requeue_i, snoop_rec_i);
+  assign tout_vec    = rec_onehot(timeout_fire_i, timeout_rec_i);
 
   always_comb begin
-    state_d      = state_q;
-    succ_d       = succ_q;
-    tage_d       = tage_q;
-    err_pend_d   = err_pend_q;
-    tail_d       = tail_q;
-    pred_d       = pred_q;
-    succ_valid_d = succ_valid_q;
-    linked_d     = linked_q;
-    credited_d   = credited_q;
-    poison_d     = poison_q;
-    merging_d    = merging_q;
-    pend_d       = pend_q;
-    gpend_d      = gpend_q;
-    release_d    = release_q;
-    late_d       = late_q;
-    fail_pend_d  = fail_pend_q;
-
-    // Timeout ages
-    if (timeout_tick_i) begin
-      for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-        if (linked_q[r] && ((state_q[r] == REC_REQUEST) || (state_q[r] == REC_RETRIED) ||
-                            (state_q[r] == REC_COMMITTED))) begin
-          if (tage_q[r] == '1) begin
-            late_d[r] = 1'b1;
-          end else begin
-            tage_d[r] = tage_q[r] + 1'b1;
-          end
-        end
-      end
-    end
-
-    // Line entry
-    if (line_fire_i) begin
-      state_d[line_rec_i]      = REC_LOOKUP;
-      tail_d[line_rec_i]       = 1'b1;
-      pred_d[line_rec_i]       = 1'b0;
-      succ_valid_d[line_rec_i] = 1'b0;
-      linked_d[line_rec_i]     = 1'b1;
-      credited_d[line_rec_i]   = 1'b0;
-      poison_d[line_rec_i]     = 1'b0;
-      merging_d[line_rec_i]    = 1'b0;
-    end
-
-    // Hazard decision
-    if (decide_i) begin
-      if (chain_hit_i) begin
-        state_d[decide_rec_i]      = REC_WAIT;
-        pred_d[decide_rec_i]       = 1'b1;
-        tail_d[chain_pred_i]       = 1'b0;
-        succ_valid_d[chain_pred_i] = 1'b1;
-        succ_d[chain_pred_i]       = decide_rec_i;
-      end else if (empty_q[decide_rec_i]) begin
-        state_d[decide_rec_i] = REC_IDLE;
-      end else begin
-        state_d[decide_rec_i] = REC_QUEUED;
-        pend_d[decide_rec_i]  = 1'b1;
-      end
-    end
-
-    // Request sent to the fabric engine, grant sent to the ordering engine
     for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-      if (request_sent_i[r]) begin
-        pend_d[r]     = 1'b0;
-        credited_d[r] = 1'b0;
-        state_d[r]    = (state_q[r] == REC_CANCEL_QUEUED) ? REC_CANCEL_SENT : REC_REQUEST;
-      end
-      if (grant_sent_i[r]) begin
-        gpend_d[r] = 1'b0;
-      end
-    end
-
-    // RSP.A
-    if (rspa_grant_i) begin
-      state_d[rspa_rec_i]   = REC_GRANTED;
-      gpend_d[rspa_rec_i]   = 1'b1;
-      merging_d[rspa_rec_i] = 1'b0;
-    end
-    if (rspa_late_grant_i) begin
-      state_d[rspa_rec_i] = REC_CANCEL_QUEUED;
-      pend_d[rspa_rec_i]  = 1'b1;
-    end
-    if (rspa_retry_i) begin
-      state_d[rspa_rec_i] = REC_RETRIED;
-    end
-    if (rspa_error_i) begin
-      fail_pend_d[trk_sel(trk_q[rspa_rec_i])] = 1'b1;
-      err_pend_d[rspa_rec_i][ERR_TYPE_FABRIC] = 1'b1;
-    end
-
-    // DAT.I grant data
-    if (gdata_grant_i) begin
-      state_d[gdata_rec_i]   = REC_GRANTED;
-      gpend_d[gdata_rec_i]   = 1'b1;
-      merging_d[gdata_rec_i] = 1'b1;
-      if (gdata_poison_i) begin
-        poison_d[gdata_rec_i]                    = 1'b1;
-        err_pend_d[gdata_rec_i][ERR_TYPE_POISON] = 1'b1;
-      end
-    end
-    if (gdata_late_i) begin
-      state_d[gdata_rec_i] = REC_CANCEL_QUEUED;
-      pend_d[gdata_rec_i]  = 1'b1;
-    end
-
-    if (limit_i) begin
-      fail_pend_d[trk_sel(trk_q[limit_rec_i])]      = 1'b1;
-      err_pend_d[limit_rec_i][ERR_TYPE_RETRY_LIMIT] = 1'b1;
-    end
-
-    if (reissue_i) begin
-      state_d[reissue_rec_i]    = REC_QUEUED;
-      pend_d[reissue_rec_i]     = 1'b1;
-      credited_d[reissue_rec_i] = 1'b1;
-    end
-
-    if (comp_error_i) begin
-      err_pend_d[comp_rec_i][ERR_TYPE_FABRIC] = 1'b1;
-    end
-
-    // Wakes from ended predecessors
-    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-      if (wake_vec[r]) begin
-        pred_d[r] = 1'b0;
-        if (state_q[r] == REC_WAIT) begin
-          if (empty_q[r]) begin
-            state_d[r] = REC_IDLE;
-          end else begin
-            state_d[r] = REC_QUEUED;
-            pend_d[r]  = 1'b1;
-          end
-        end
-      end
-    end
-
-    // Retirement from the ordering engine
-    if (retire_match_i) begin
-      gpend_d[retire_rec_i] = 1'b0;
-      if (retire_commit_i) begin
-        state_d[retire_rec_i] = REC_COMMITTED;
-      end else begin
-        case (state_q[retire_rec_i])
-          REC_WAIT: begin
-            state_d[retire_rec_i]  = REC_DONE_WAIT;
-            pend_d[retire_rec_i]   = 1'b0;
-            linked_d[retire_rec_i] = 1'b0;
-          end
-          REC_REQUEST, REC_RETRIED: begin
-            linked_d[retire_rec_i] = 1'b0;
-          end
-          REC_GRANTED: begin
-            if (!retire_absorb_i) begin
-              state_d[retire_rec_i]  = REC_CANCEL_QUEUED;
-              pend_d[retire_rec_i]   = 1'b1;
-              linked_d[retire_rec_i] = 1'b0;
-            end
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-
-    // Snoop cancelled the grant
-    if (snoop_requeue_i) begin
-      state_d[snoop_rec_i]    = REC_QUEUED;
-      pend_d[snoop_rec_i]     = 1'b1;
-      credited_d[snoop_rec_i] = 1'b0;
-      gpend_d[snoop_rec_i]    = 1'b0;
-      merging_d[snoop_rec_i]  = 1'b0;
-      poison_d[snoop_rec_i]   = 1'b0;
-    end
-
-    // Timeout
-    if (timeout_fire_i) begin
-      late_d[timeout_rec_i]                       = 1'b0;
-      tage_d[timeout_rec_i]                       = '0;
-      linked_d[timeout_rec_i]                     = 1'b0;
-      err_pend_d[timeout_rec_i][ERR_TYPE_TIMEOUT] = 1'b1;
-      if (state_q[timeout_rec_i] != REC_COMMITTED) begin
-        fail_pend_d[trk_sel(trk_q[timeout_rec_i])] = 1'b1;
-      end
-    end
-
-    // A new wait phase restarts the timeout age
-    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-      if (state_d[r] != state_q[r]) begin
-        tage_d[r] = '0;
-        late_d[r] = 1'b0;
-      end
-    end
-
-    // Ends
-    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-      if (end_vec[r]) begin
-        state_d[r]      = REC_FREE;
-        tail_d[r]       = 1'b0;
-        pred_d[r]       = 1'b0;
-        succ_valid_d[r] = 1'b0;
-        linked_d[r]     = 1'b0;
-        pend_d[r]       = 1'b0;
-        gpend_d[r]      = 1'b0;
-        late_d[r]       = 1'b0;
-        release_d[r]    = 1'b1;
-      end
-    end
-
-    release_d   = release_d & ~release_clear_i;
-    fail_pend_d = fail_pend_d & ~fail_clear_i;
-
-    // A retired tracker may be reused at once, so a fail not yet sent is dropped
-    if (retire_valid_i) begin
-      fail_pend_d[trk_sel(retire_trk_i)] = 1'b0;
-    end
-
-    if (err_pick_i) begin
-      err_pend_d[err_rec_i] = err_pend_q[err_rec_i] & ~err_kinds_i;
+      wait_state[r]    = (state_q[r] == REC_WAIT);
+      cancel_state[r]  = (state_q[r] == REC_CANCEL_QUEUED);
+      timed_state[r]   = (state_q[r] == REC_REQUEST) || (state_q[r] == REC_RETRIED);
+      grant_state[r]   = (state_q[r] == REC_GRANTED);
+      request_state[r] = (state_q[r] == REC_REQUEST);
+      retried_state[r] = (state_q[r] == REC_RETRIED);
+      commit_state[r]  = (state_q[r] == REC_COMMITTED);
+      retire_trk[r]    = (trk_q[r] == retire_trk_i);
     end
   end
+
+  assign rspa_vec = rec_onehot(1'b1, rspa_rec_i) & request_state;
+  assign grant_vec = rspa_vec & {LINE_RECORDS{rspa_grant_op_i}} & linked_q;
+  assign late_grant_vec = rspa_vec & {LINE_RECORDS{rspa_grant_op_i}} & ~linked_q;
+  assign retry_vec = rspa_vec & {LINE_RECORDS{rspa_retry_op_i}};
+  assign error_vec = rspa_vec & {LINE_RECORDS{rspa_error_op_i}} & linked_q;
+  assign gdata_vec = rec_onehot(gdata_op_i, gdata_rec_i) & request_state;
+  assign gdata_grant_vec = gdata_vec & linked_q;
+  assign gdata_late_vec = gdata_vec & ~linked_q;
+  assign limit_hit_vec = rec_onehot(limit_op_i, limit_rec_i) & (retried_state | request_state);
+  assign limit_vec = limit_hit_vec & linked_q;
+  assign reissue_vec = rec_onehot(
+      reissue_op_i, reissue_rec_i
+  ) & ~limit_hit_vec & (retried_state | retry_vec);
+  assign comp_error_vec = rec_onehot(comp_error_op_i, comp_rec_i) & commit_state & linked_q;
+  assign retire_vec = rec_onehot(retire_valid_i, retire_rec_i) & linked_q & retire_trk & live_o;
+
+  assign retire_commit_vec = retire_vec & {LINE_RECORDS{retire_commit_i}};
+  assign retire_other_vec = retire_vec & {LINE_RECORDS{!retire_commit_i}};
+  assign retire_wait_vec = retire_other_vec & wait_state;
+  assign retire_cancel_vec = retire_other_vec & grant_state & {LINE_RECORDS{!retire_absorb_i}};
+  assign retire_unlink_vec = retire_wait_vec | retire_cancel_vec | (retire_other_vec & timed_state);
+  assign wake_wait_vec = wake_vec & wait_state;
+
+  assign state_event[0] = request_sent_i & cancel_state;
+  assign state_event[1] = request_sent_i & ~cancel_state;
+  assign state_event[2] = grant_vec;
+  assign state_event[3] = late_grant_vec;
+  assign state_event[4] = retry_vec;
+  assign state_event[5] = gdata_grant_vec;
+  assign state_event[6] = gdata_late_vec;
+  assign state_event[7] = reissue_vec;
+  assign state_event[8] = wake_wait_vec & empty_q;
+  assign state_event[9] = wake_wait_vec & ~empty_q;
+  assign state_event[10] = retire_commit_vec;
+  assign state_event[11] = retire_wait_vec;
+  assign state_event[12] = retire_cancel_vec;
+  assign state_event[13] = requeue_vec;
+
+  // Line entry and the hazard decision meet only a record in lookup, which
+  // no other event touches, so they take no part in the priority.
+  always_comb begin
+    if (!chain_hit_i) begin
+      decide_state = empty_q[decide_rec_i] ? REC_IDLE : REC_QUEUED;
+    end else begin
+      decide_state = REC_WAIT;
+    end
+  end
+
+  // Record state
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      logic       [STATE_EVENTS-1:0] events;
+      logic       [STATE_EVENTS-1:0] wins;
+      logic       [STATE_EVENTS-1:0] column;
+      logic       [             3:0] bits;
+      rec_state_e                    entry_state;
+      for (int unsigned k = 0; k < STATE_EVENTS; k++) begin
+        events[k] = state_event[k][r];
+      end
+      for (int unsigned k = 0; k < STATE_EVENTS; k++) begin
+        wins[k] = events[k] && !(|(events >> (k + 1)));
+      end
+      for (int unsigned b = 0; b < 4; b++) begin
+        for (int unsigned k = 0; k < STATE_EVENTS; k++) begin
+          column[k] = wins[k] && STATE_VALUE[k][b];
+        end
+        bits[b] = (|column) || (!(|events) && state_q[r][b]);
+      end
+      if (end_vec[r]) begin
+        entry_state = REC_FREE;
+      end else if (decide_vec[r]) begin
+        entry_state = decide_state;
+      end else begin
+        entry_state = REC_LOOKUP;
+      end
+      state_d[r] = (end_vec[r] || decide_vec[r] || line_vec[r]) ? entry_state : rec_state_e'(bits);
+    end
+  end
+
+  // Flags
+  assign pend_set = late_grant_vec | gdata_late_vec | reissue_vec | (wake_wait_vec & ~empty_q) |
+      retire_cancel_vec;
+
+  assign tail_d = (tail_q | line_vec) & ~pred_vec & ~end_vec;
+  assign pred_d = ((pred_q & ~line_vec) | wait_vec) & ~wake_vec & ~end_vec;
+  assign succ_valid_d = ((succ_valid_q & ~line_vec) | pred_vec) & ~end_vec;
+  assign linked_d = (linked_q | line_vec) & ~retire_unlink_vec & ~tout_vec & ~end_vec;
+  assign credited_d = ((credited_q & ~line_vec & ~request_sent_i) | reissue_vec) & ~requeue_vec;
+  assign poison_d = ((poison_q & ~line_vec) | (gdata_grant_vec & {LINE_RECORDS{gdata_poison_i}})) &
+      ~requeue_vec;
+  assign merging_d = ((merging_q & ~line_vec & ~grant_vec) | gdata_grant_vec) & ~requeue_vec;
+  assign pend_d = ((((pend_q & ~request_sent_i) | pend_set) & ~retire_wait_vec) | requeue_vec |
+                   (decide_vec & ~wait_vec & ~empty_q)) & ~end_vec;
+  assign gpend_d = ((gpend_q & ~grant_sent_i) | grant_vec | gdata_grant_vec) & ~retire_vec &
+      ~requeue_vec & ~end_vec;
+  assign release_d = (release_q | end_vec) & ~release_clear_i;
+
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      succ_d[r] = pred_vec[r] ? decide_rec_i : succ_q[r];
+    end
+  end
+
+  // Timeout ages. Entering a timed state restarts the age, so the age and the
+  // late flag of a record in any other state are stale and masked at the pick.
+  assign restart_vec = request_sent_i | retry_vec | retire_commit_vec;
+  assign age_step = linked_q & timed_vec & {LINE_RECORDS{timeout_tick_i}};
+  assign age_clear = tout_vec | restart_vec;
+
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      age_full[r] = (tage_q[r] == '1);
+      if (age_clear[r]) begin
+        tage_d[r] = '0;
+      end else if (age_step[r] && !age_full[r]) begin
+        tage_d[r] = tage_q[r] + 1'b1;
+      end else begin
+        tage_d[r] = tage_q[r];
+      end
+    end
+  end
+
+  assign late_d = (late_q | (age_step & age_full)) & ~age_clear & ~end_vec;
+
+  // Pending errors
+  assign err_clear_vec = rec_onehot(err_pick_i, err_rec_i);
+
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      err_kinds_t kinds;
+      kinds = '0;
+      kinds[ERR_TYPE_FABRIC] = error_vec[r] || comp_error_vec[r];
+      kinds[ERR_TYPE_POISON] = gdata_grant_vec[r] && gdata_poison_i;
+      kinds[ERR_TYPE_RETRY_LIMIT] = limit_vec[r];
+      kinds[ERR_TYPE_TIMEOUT] = tout_vec[r];
+      err_pend_d[r] = err_clear_vec[r] ? (err_pend_q[r] & ~err_kinds_i) : (err_pend_q[r] | kinds);
+    end
+  end
+
+  // Tracker fails. A retired tracker may be reused at once, so a fail not
+  // yet sent is dropped.
+  assign fail_set = trk_onehot(
+      rspa_error_i, trk_sel(trk_q[rspa_rec_i])
+  ) | trk_onehot(
+      limit_i, trk_sel(trk_q[limit_rec_i])
+  ) | trk_onehot(
+      timeout_fire_i && (state_q[timeout_rec_i] != REC_COMMITTED), trk_sel(trk_q[timeout_rec_i])
+  );
+  assign fail_pend_d = (fail_pend_q | fail_set) & ~fail_clear_i & ~trk_onehot(
+      retire_now_i, trk_sel(retire_now_trk_i)
+  );
 
   // ==========================================================================
   // Registers
@@ -603,7 +663,7 @@ module agl_snoop_table
   assign pend_o      = pend_q;
   assign gpend_o     = gpend_q;
   assign release_o   = release_q;
-  assign late_o      = late_q;
+  assign late_o      = late_q & timed_vec;
   assign fail_pend_o = fail_pend_q;
 
   logic unused_signals;
@@ -626,6 +686,28 @@ module agl_snoop_table
       `AGL_ASSERT(a_end_once, !(end_valid_i[p] && end_valid_i[q] && (end_rec_i[p] == end_rec_i[q])))
     end
   end
+
+  // Per-record events match the scalar events of the inbound decode
+  `AGL_ASSERT(a_grant_vec, grant_vec == rec_onehot(rspa_grant_i, rspa_rec_i))
+  `AGL_ASSERT(a_late_grant_vec, late_grant_vec == rec_onehot(rspa_late_grant_i, rspa_rec_i))
+  `AGL_ASSERT(a_retry_vec, retry_vec == rec_onehot(rspa_retry_i, rspa_rec_i))
+  `AGL_ASSERT(a_error_vec, error_vec == rec_onehot(rspa_error_i, rspa_rec_i))
+  `AGL_ASSERT(a_gdata_vec, gdata_grant_vec == rec_onehot(gdata_grant_i, gdata_rec_i))
+  `AGL_ASSERT(a_gdata_late_vec, gdata_late_vec == rec_onehot(gdata_late_i, gdata_rec_i))
+  `AGL_ASSERT(a_limit_vec, limit_vec == rec_onehot(limit_i, limit_rec_i))
+  `AGL_ASSERT(a_reissue_vec, reissue_vec == rec_onehot(reissue_i, reissue_rec_i))
+  `AGL_ASSERT(a_comp_error_vec, comp_error_vec == rec_onehot(comp_error_i, comp_rec_i))
+  `AGL_ASSERT(a_retire_vec, retire_vec == rec_onehot(retire_match_i, retire_rec_i))
+
+  // Line entry and the hazard decision meet no other state event
+  rec_vec_t state_any;
+  always_comb begin
+    state_any = '0;
+    for (int unsigned k = 0; k < STATE_EVENTS; k++) begin
+      state_any = state_any | state_event[k];
+    end
+  end
+  `AGL_ASSERT(a_entry_alone, ((line_vec | decide_vec) & state_any) == '0)
 
   // A wake goes only to a waiting record, from its ended predecessor
   for (genvar r = 0; r < LINE_RECORDS; r++) begin : g_wake
