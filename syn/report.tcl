@@ -75,6 +75,10 @@ foreach unit $units {
     continue
   }
   set path [lindex [find_timing_paths -path_delay max -corner WC -to $pins] 0]
+  if {$path == ""} {
+    puts [format "%-18s endpoints %6d  no constrained path" $unit [llength $pins]]
+    continue
+  }
   puts [format "%-18s endpoints %6d  slack %8.1f ps  %s" $unit [llength $pins] \
     [get_property $path slack] [get_full_name [get_property $path endpoint]]]
 }
