@@ -86,8 +86,8 @@ size). Each performance run covers at least 20,000 lines.
 |---|---|---|
 | strict full-line writes, one ID, 4 KiB bursts, 80-cycle grants, no snoops | 0.995 lines per cycle (`test_write_throughput`) | at least 0.9 |
 | reads on 16 IDs, 100-cycle data latency | 0.994 lines per cycle (`test_read_throughput`) | at least 0.85 |
-| 50/50 mix, 1 to 64 full lines per transfer, about 6.5% of grants snooped | 1.881 lines per cycle, longest snoop 7 cycles (`test_mix_throughput_bursts`) | at least 1.2, no snoop over 24 cycles |
-| 50/50 mix, single-line transfers, about 6.6% of grants snooped | 1.860 lines per cycle, longest snoop 7 cycles (`test_mix_throughput_single`) | at least 1.2, no snoop over 24 cycles |
+| 50/50 mix, 1 to 64 full lines per transfer, 6.7% of grants snooped | 1.877 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_bursts`) | at least 1.2, no snoop over 24 cycles |
+| 50/50 mix, single-line transfers, 7.0% of grants snooped | 1.853 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_single`) | at least 1.2, no snoop over 24 cycles |
 
 Other results are listed below.
 
@@ -112,7 +112,7 @@ marked in the runners' known-issue lists.
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone about 163,000 gates before mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
 | single-line mix with longer `COMP` latency | the B-slot budget case of the design review (single-line writes with a longer `COMP` latency) has no run yet. |
 | unit test `order-random_traffic-101` | it passes every reference check but misses its own coverage goal (2 forced commits where it asks for 5). |
-| CI time | `make test` takes about 11 minutes on an 8-core machine, over the ten-minute aim, and more on 2 cores. |
+| CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
 | mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
 | coverage | the `coverage` target does not exist yet. |
 | two-bridge traces | `test_snoop_drops_queued_cancel` and `test_contained_retry_ends_record` need a second bridge and exist only as model traces. |
