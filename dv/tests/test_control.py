@@ -9,24 +9,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-import test_top  # noqa: E402
 from test_top import BUILDS, failure, run  # noqa: E402
-
-# ============================================================================
-# Build reuse
-# ============================================================================
-# test_top.build skips runner.build() when the binary is current, which leaves
-# the runner without its source lists, so runner.test() stops. The cached
-# runner is completed here with the testbench top before run() fetches it.
-
-
-def prepare(build_name):
-    runner = test_top.build(build_name)
-    if not hasattr(runner, "_vhdl_sources"):
-        runner._set_verilog_sources([test_top.TB_DIR / "agl_iocb_tb.sv"])
-        runner._set_vhdl_sources([])
-        runner._set_sources([])
-
 
 # ============================================================================
 # Tests
@@ -87,10 +70,6 @@ def case_id(case):
 @pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
 def test_control(case):
     name, build_name, seed = case
-
-    # The shared run helper hands the build parameters to the simulator, so
-    # nothing is left in this process's environment for later test files
-    prepare(build_name)
     results = run("tb_control", name, build_name, seed)
     problem = failure(results, name)
     if problem is None:
