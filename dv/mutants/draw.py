@@ -122,6 +122,15 @@ def fault(text):
     return None
 
 
+def table_row(ident, unit, kind, rows, key):
+    """A not-yet-run table row for the drawn line key (file:number)."""
+    file, number = key.rsplit(":", 1)
+    text = next(t for f, n, _, t in rows if f == file and n == int(number))
+    name, new = fault(text)
+    return "\t".join([f"M{ident:02d}", unit, kind, file, number, name,
+                      text.strip(), new.strip(), "", "not run"])
+
+
 def append(unit, kind):
     """Add one row for a unit and class, drawn from lines not yet in the table."""
     lines = TABLE.read_text().splitlines()
@@ -129,11 +138,7 @@ def append(unit, kind):
     ident = max(int(line.split("\t")[0][1:]) for line in lines[2:]) + 1
     rows = [row for row in candidates(unit) if row[2] == kind and (row[0], row[3].strip()) not in taken]
     key = shuf([f"{file}:{number}" for file, number, _, _ in rows], 1)[0]
-    file, number = key.rsplit(":", 1)
-    text = next(t for f, n, _, t in rows if f == file and n == int(number))
-    name, new = fault(text)
-    lines.append("\t".join([f"M{ident:02d}", unit, kind, file, number, name,
-                             text.strip(), new.strip(), "", "not run"]))
+    lines.append(table_row(ident, unit, kind, rows, key))
     TABLE.write_text("\n".join(lines) + "\n")
     print(f"appended M{ident:02d} for {unit} {kind}")
 
@@ -153,13 +158,8 @@ def main():
         for kind, count in (("control", control), ("data", data)):
             pool = [f"{file}:{number}" for file, number, k, _ in rows if k == kind]
             for key in shuf(pool, count):
-                file, number = key.rsplit(":", 1)
-                text = next(t for f, n, _, t in rows if f == file and n == int(number))
-                name, new = fault(text)
                 ident += 1
-                out.append("\t".join([
-                    f"M{ident:02d}", unit, kind, file, number, name,
-                    text.strip(), new.strip(), "", "not run"]))
+                out.append(table_row(ident, unit, kind, rows, key))
     TABLE.write_text("\n".join(out) + "\n")
     print(f"drew {ident} mutants into {TABLE.relative_to(ROOT)}")
 
