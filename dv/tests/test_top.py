@@ -37,7 +37,11 @@ BUILDS = {
     "small":            {**SMALL, "MERGE_EN": 1, "RELAXED_EN": 1},
     "small_no_merge":   {**SMALL, "MERGE_EN": 0, "RELAXED_EN": 1},
     "small_no_relaxed": {**SMALL, "MERGE_EN": 1, "RELAXED_EN": 0},
+    "small_two":        {**SMALL, "MERGE_EN": 1, "RELAXED_EN": 1},
 }
+
+# Builds whose top is the two-bridge wrapper
+TWO_BRIDGE = {"small_two"}
 
 # ============================================================================
 # Tests
@@ -98,6 +102,10 @@ CASES = (
        ("tb_perf", "test_read_throughput", "default", 22),
        ("tb_perf", "test_mix_throughput_bursts", "default", 23),
        ("tb_perf", "test_mix_throughput_single", "default", 24)]
+    + [("tb_two_bridge", name, "small_two", 51) for name in
+       ("test_snoop_drops_queued_cancel", "test_contained_retry_ends_record",
+        "test_both_heads_retried_resources_held")]
+    + [("tb_two_bridge", "test_two_bridge_random", "small_two", seed) for seed in (61, 62)]
 )
 
 # Failing cases that the project has accepted for now, each with its reason
@@ -119,18 +127,29 @@ def file_list(path):
     return files
 
 
+def toplevel(name):
+    return "agl_iocb_tb2" if name in TWO_BRIDGE else "agl_iocb_tb"
+
+
+def wrappers(name):
+    tops = [TB_DIR / "agl_iocb_tb.sv"]
+    if name in TWO_BRIDGE:
+        tops.append(TB_DIR / "agl_iocb_tb2.sv")
+    return tops
+
+
 @functools.lru_cache(maxsize=None)
 def build(name):
     os.environ["AGL_ROOT"] = str(RTL_ROOT)
     runner = get_runner("verilator")
-    sources = file_list(RTL_ROOT / "rtl" / "agl_iocb.f") + [TB_DIR / "agl_iocb_tb.sv"]
-    binary = BUILD_DIR / name / "agl_iocb_tb"
+    sources = file_list(RTL_ROOT / "rtl" / "agl_iocb.f") + wrappers(name)
+    binary = BUILD_DIR / name / toplevel(name)
     stamp = BUILD_DIR / name / "sources.txt"
     listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources)
     listing += f"\nwaves {os.environ.get('WAVES', '0')}\n"
     if binary.exists() and stamp.exists() and stamp.read_text() == listing:
         # runner.test() needs the source lists that runner.build() would have set
-        runner._set_verilog_sources([TB_DIR / "agl_iocb_tb.sv"])
+        runner._set_verilog_sources(wrappers(name))
         runner._set_vhdl_sources([])
         runner._set_sources([])
         return runner
@@ -144,8 +163,8 @@ def build(name):
     if os.environ.get("WAVES") == "1":
         build_args += ["--trace-depth", "1"]
     runner.build(
-        sources=[TB_DIR / "agl_iocb_tb.sv"],
-        hdl_toplevel="agl_iocb_tb",
+        sources=wrappers(name),
+        hdl_toplevel=toplevel(name),
         build_args=build_args,
         parameters=BUILDS[name],
         build_dir=BUILD_DIR / name,
@@ -172,7 +191,7 @@ def run(module, testcase, build_name, seed):
     try:
         runner.test(
             test_module=module,
-            hdl_toplevel="agl_iocb_tb",
+            hdl_toplevel=toplevel(build_name),
             hdl_toplevel_lang="verilog",
             testcase=testcase,
             seed=seed,
