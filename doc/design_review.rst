@@ -14,20 +14,19 @@ in it and were given only the requirements and the plan. Each finding below
 comes with a failing case. Severity is high where the case loses or corrupts
 data, hangs the bridge or misses a target, and medium otherwise. The protocol
 models are described in section 12 of the interface specification, and
-every model configuration named below passes ``make model``. Tests marked
-planned do not exist yet, because their traces need a second bridge.
+every model configuration named below passes ``make model``.
 
 === ============================================================================================================================================================================================================================== ======== ================================================================================================================================================================= ================================================================================================================================
 No. Failing case                                                                                                                                                                                                                   Severity Fix                                                                                                                                                               Covered by
 === ============================================================================================================================================================================================================================== ======== ================================================================================================================================================================= ================================================================================================================================
 1   A same-line write starts its lookup, and the older record's ``COMP`` frees that record in the second lookup cycle. The new write waits behind a record that is gone, and the strict stream stops.                              high     The lookup bypass also drops a hit on a record that ends or is reallocated during the lookup.                                                                     pipeline model, test_same_line_write_meets_comp, test_lookup_hit_ends_in_second_cycle
 2   The home drops a core's dirty data when it grants ``GRANT_FULL``. A snoop then cancels the grant, and the next reader gets stale memory.                                                                                       high     The home makes its copy current before any grant and changes the line only by the bytes of a ``COMMIT``.                                                          message model msg_snoop (no lost dirty data), test_phantom_dirty_lines_random
-3   Two bridges each hold one of the two home resources with a younger write, and both heads are retried. No grant ever ends, so no credit grant is sent.                                                                          high     A home with a retried request waiting and no free resource snoops a granted line to reclaim one and keeps it for the credit grant.                                message model msg_retry (deadlock), test_head_retry_resource_reclaim (one bridge); the two-bridge case is the model's only
+3   Two bridges each hold one of the two home resources with a younger write, and both heads are retried. No grant ever ends, so no credit grant is sent.                                                                          high     A home with a retried request waiting and no free resource snoops a granted line to reclaim one and keeps it for the credit grant.                                message model msg_retry (deadlock), test_head_retry_resource_reclaim, test_both_heads_retried_resources_held
 4   A cancelled grant's re-request on REQ.W reaches the home before ``CANCELLED`` on RSP.S. The home grants again and then applies the cancel, which leaves two owners.                                                            medium   The home holds a bridge's request for a line until that bridge's ``SNP_RSP`` for the line has arrived.                                                            message model msg_snoop (one live grant per line), test_snoop_rsps_starved, test_rerequest_overtakes_cancelled
 5   An all-zero-mask write retires at once and wakes a third write to the same line, whose request overtakes the first write's ``COMMIT``.                                                                                         medium   A line that retires without fabric traffic ends only once its predecessor has ended.                                                                              test_full_empty_full_same_line
 6   A write gets ``ERROR`` or passes the retry limit, no ``COMP`` comes, and the next write to the line waits forever. Freeing the record at tracker retirement is wrong too, because a late grant can still arrive.               high     A record ends only on the listed ending events, never on tracker retirement.                                                                                      message model msg_retry and msg_fault (deadlock, drained state reachable), test_error_then_same_line_write
 7   Data write D fails, software clears containment, and flag write F, accepted before the clear, then commits OKAY. The flag is visible without its data.                                                                         high     Containment is a window of strict sequence numbers, kept in the ordering engine.                                                                                  message model msg_fault (containment clear), test_contain_clear_with_writes_waiting
-8   Containment wants to cancel a granted line while REQ.W has no credits, and a snoop arrives. ``CANCELLED`` followed by ``CANCEL`` releases the grant twice, and ``RELEASED`` makes the home wait for a commit that never comes. medium   A snoop drops a ``CANCEL`` not yet presented and answers ``CANCELLED``.    ``RELEASED`` makes the home wait for the ``COMMIT`` or ``CANCEL`` that ends the grant. message model msg_fault (unexpected CANCELLED), test_snoop_meets_queued_cancel, planned: test_snoop_drops_queued_cancel
+8   Containment wants to cancel a granted line while REQ.W has no credits, and a snoop arrives. ``CANCELLED`` followed by ``CANCEL`` releases the grant twice, and ``RELEASED`` makes the home wait for a commit that never comes. medium   A snoop drops a ``CANCEL`` not yet presented and answers ``CANCELLED``.    ``RELEASED`` makes the home wait for the ``COMMIT`` or ``CANCEL`` that ends the grant. message model msg_fault (unexpected CANCELLED), test_snoop_meets_queued_cancel, test_snoop_drops_queued_cancel
 9   A FIXED strict burst is answered without making a line, its sequence number never retires, and a read behind it waits forever.                                                                                                 medium   A rejected burst makes one zero-mask line with the error and last flags.                                                                                          test_fixed_write_then_read
 10  A timed-out record keeps its links, and a late ``ERROR`` or ``COMP`` changes a B slot that a new transaction has taken.                                                                                                        medium   A timed-out record becomes an orphan without tracker or B-slot links. A timed-out read tracker stays allocated until its late response.                           message model msg_fault (timeout with late responses), test_late_response_after_timeout
 11  Single-line reads behind single-line strict writes wait about 90 cycles each, and a 32-entry AR queue caps the mix at 0.96 lines per cycle.                                                                                    high     The AR queue holds 128 entries in a RAM.                                                                                                                          test_mix_throughput_single (make test)
@@ -49,6 +48,6 @@ No. Failing case                                                                
 16  A relaxed data write fails and a strict flag write behind it commits OKAY, because only strict failures opened containment.                             high     Every failed line opens containment. A failed relaxed line retires only as the head and opens the window at the committed strict sequence plus one.        message model msg_fault (second write of bridge 0 relaxed), test_relaxed_fail_then_strict_flag
 17  The home granted a line without invalidating a core's shared copy. The core then reads the new flag from the home and the stale data from its own copy. high     Before any grant the home invalidates every other copy. The ``COMMIT`` messages of one bridge become visible in DAT.O order.                               message model msg_snoop (no stale shared copy, strict order at the home), home model check (not visible at the bridge ports), test_two_commits_queued_on_dato
 18  One side leaves reset earlier and returns its initial credits while the other side is still in reset. The credits are lost and the lane never sends.    high     Initial credits are returned only after the peer's ``fab_link_active`` is seen.                                                                            test_reset_skew_home_late, test_reset_skew_link_late, test_reset_skew_home_first
-19  A retried write is failed by containment, and its record waits for a credit grant that it will never use, so it never ends.                             high     A failed line with no grant and no request outstanding ends after its predecessor. A retried failed line spends its reissue and cancels the grant.         message model msg_retry (deadlock with containment), planned: test_contained_retry_ends_record
+19  A retried write is failed by containment, and its record waits for a credit grant that it will never use, so it never ends.                             high     A failed line with no grant and no request outstanding ends after its predecessor. A retried failed line spends its reissue and cancels the grant.         message model msg_retry (deadlock with containment), test_contained_retry_ends_record
 20  After the containment clear, every read fails until a new strict write arrives, because its stamp equals the last number of the window.                 medium   Each AR records a 1-bit epoch at acceptance, and the closed window fails only reads of the epoch before the clear.                                         message model msg_fault (read after clear), test_read_after_contain_clear
 === ======================================================================================================================================================= ======== ========================================================================================================================================================== ================================================================================================================================================================

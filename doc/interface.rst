@@ -1034,9 +1034,9 @@ Each case below is a directed top-level test. The first group comes from the
 model runs and the review, and the second from the corner cases of the
 requirements.
 
-====================================== ====================================================================================================== =========================================================================
+====================================== ====================================================================================================== ========================================================================================
 Test                                   Stimulus                                                                                               Check
-====================================== ====================================================================================================== =========================================================================
+====================================== ====================================================================================================== ========================================================================================
 test_same_line_write_meets_comp        write A to line X commits, write C to X is accepted so that its second lookup cycle meets A's ``COMP`` C commits after A, no hang
 test_snoop_same_cycle_as_grant         snoop a line in the cycle its grant arrives, for the head and for a younger strict line                head forced commit and ``RELEASED``, younger ``CANCELLED`` and re-request
 test_snoop_rsps_starved                hold RSP.S credits at zero during a snoop that cancels, while the re-request is sent                   the home model sees no request before ``CANCELLED``, one owner
@@ -1044,6 +1044,7 @@ test_snoop_meets_queued_cancel         containment cancels a granted line while 
 test_two_bridge_resource_split         two home resources, head retried while younger strict writes hold both                                 the home reclaims by snoop, both streams drain
 test_read_same_line_races_commit       home delays DAT.O while a read of the same line arrives after the strict write committed               read data includes the write
 test_phantom_dirty_lines_random        phantom agents hold lines modified, random grants and snoops                                           final memory and reads match the model
+test_two_bridge_random                 two bridges write strict data and flag pairs and relaxed lines to eight lines, with retries and snoops each bridge's order at the home, final memory, reads, no hang
 test_full_empty_full_same_line         full, all-zero-strobe and full writes to one line                                                      commits in order, no early request
 test_error_then_same_line_write        ``ERROR``, retry limit and timeout, each followed by a write to the same line                          the second write commits
 test_contain_clear_with_writes_waiting fail a strict write, clear containment while older strict writes and reads wait                        window outcome of section 8.3
@@ -1057,19 +1058,19 @@ test_head_retry_with_younger_grants    retry the head while younger writes hold 
 test_wrap_aliases_partial_write        WRAP burst returning to a line with a partial write in flight                                          chain order, merged bytes correct
 test_read_behind_strict_under_snoops   a read behind a strict write to another line under heavy snooping                                      read waits for the write, no snoop over 24 cycles
 test_reset_under_traffic               reset in mid-traffic, then access in the first cycle after reset                                       no transfer in reset, clean restart
-====================================== ====================================================================================================== =========================================================================
+====================================== ====================================================================================================== ========================================================================================
 
 The tests below follow the counterexamples of section 12.5, one test each,
 with the events in the order of the trace.
 
-====================================== ============================================================================================================================================= ==========================================================================
-Test                                   Stimulus                                                                                                                                      Check
-====================================== ============================================================================================================================================= ==========================================================================
-test_lookup_hit_ends_in_second_cycle   lines X, Y and X on three consecutive cycles, X's grant and a snoop of X in the fourth, X's ``COMP`` in the fifth                             the second X line requests and commits after the first, no hang
-test_both_heads_retried_resources_held two bridges, two home resources, each bridge writes line 0 and then another line, both younger writes are granted first                       both heads are retried, the home snoops a granted line, both streams drain
-test_rerequest_overtakes_cancelled     write line 0 then line 1, another agent requests line 1 after its grant, RSP.S held so the re-request reaches the home first                  no second grant before ``CANCELLED``, one owner of line 1
-test_snoop_drops_queued_cancel         a write to line 0 times out, its late grant arrives while REQ.W credits are zero, the other bridge requests line 0                            one ``CANCELLED`` and no ``CANCEL`` for the late grant
-test_grant_with_phantom_shared_copy    a phantom agent reads line 0, then a strict write to line 0 is granted and commits                                                            the phantom copy is invalidated before the grant
-test_two_commits_queued_on_dato        strict writes to line 1 and then line 0, both granted, both ``COMMIT`` messages on DAT.O before the home takes the first                      the home makes line 1 visible before line 0
-test_contained_retry_ends_record       the other bridge holds both resources, the first write gets ``ERROR``, the second is retried and containment fails it before its credit grant the record ends, ``CRD_RETURN`` is sent, the bridge drains
-====================================== ============================================================================================================================================= ==========================================================================
+====================================== ============================================================================================================================================================================= ========================================================================
+Test                                   Stimulus                                                                                                                                                                      Check
+====================================== ============================================================================================================================================================================= ========================================================================
+test_lookup_hit_ends_in_second_cycle   lines X, Y and X on three consecutive cycles, X's grant and a snoop of X in the fourth, X's ``COMP`` in the fifth                                                             the second X line requests and commits after the first, no hang
+test_both_heads_retried_resources_held two bridges, two home resources, each bridge writes line 0 and then another line, and again with crossed lines, both younger writes are granted first both heads are retried, the home snoops a granted line, both streams drain
+test_rerequest_overtakes_cancelled     write line 0 then line 1, another agent requests line 1 after its grant, RSP.S held so the re-request reaches the home first                                                  no second grant before ``CANCELLED``, one owner of line 1
+test_snoop_drops_queued_cancel         a write to line 0 times out, a younger write waits for a REQ.W credit, the late grant arrives with no REQ.W credit, the other bridge requests line 0                          one ``CANCELLED`` and no ``CANCEL`` for the late grant
+test_grant_with_phantom_shared_copy    a phantom agent reads line 0, then a strict write to line 0 is granted and commits                                                                                            the phantom copy is invalidated before the grant
+test_two_commits_queued_on_dato        strict writes to line 1 and then line 0, both granted, both ``COMMIT`` messages on DAT.O before the home takes the first                                                      the home makes line 1 visible before line 0
+test_contained_retry_ends_record       the other bridge holds both resources, the first write gets ``ERROR``, the second is retried and containment fails it before its credit grant                                 the credit grant is used or returned, the record ends, the bridge drains
+====================================== ============================================================================================================================================================================= ========================================================================

@@ -51,7 +51,7 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog, one folder per unit, with `.f` file lists (`rtl/agl_iocb.f` is the top) |
-| `dv/tb/`, `dv/tests/` | top-level cocotb testbench, home node model, reference model and tests |
+| `dv/tb/`, `dv/tests/` | top-level cocotb testbenches for one bridge and for two bridges on one home, home node models, reference model and tests |
 | `dv/unit/` | unit testbenches of the ordering engine, read reorder buffer and snoop unit |
 | `dv/protocol/` | Murphi models of the fabric protocol and of the hazard pipeline |
 | `dv/formal/` | SymbiYosys proofs of the ordering engine |
@@ -115,7 +115,6 @@ marked in the runners' known-issue lists.
 | CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
 | mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
 | coverage | the `coverage` target does not exist yet. |
-| two-bridge traces | `test_snoop_drops_queued_cancel` and `test_contained_retry_ends_record` need a second bridge and exist only as model traces. |
 | protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
 | one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
 | rare loss of head protection | when a plain `GRANT` and a `GRANT_DATA` arrive in the same cycle and a snoop meets the delayed `GRANT`, the snoop is answered `CANCELLED` even for the head. The protocol stays correct, at the cost of a re-request. |
