@@ -14,7 +14,7 @@ from cocotb.triggers import RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiMasterRead, AxiMasterWrite, AxiReadBus, AxiWriteBus
 
-from env import CLOCK_NS, FIRE_AR, FIRE_AW, FIRE_B, FIRE_R, FIRE_W, RESET_CYCLES
+from env import CLOCK_NS, FIRE_AR, FIRE_AW, FIRE_B, FIRE_R, FIRE_W, RESET_CYCLES, pause_pattern
 from home import HomeConfig
 from home_faults import FaultRefModel
 from home_shared import Link, Prefixed, SharedHome
@@ -112,6 +112,11 @@ class Side:
     async def read_reg(self, name):
         data = await self.apb.read(HDR[f"{name}_OFFSET"])
         return int.from_bytes(data, "little")
+
+    def backpressure(self, b_busy, r_busy):
+        seed = self.env.seed * 17 + self.index
+        self.axi_write.b_channel.set_pause_generator(pause_pattern(random.Random(seed), b_busy))
+        self.axi_read.r_channel.set_pause_generator(pause_pattern(random.Random(seed + 1), r_busy))
 
     def idle(self):
         return self.axi_write.idle() and self.axi_read.idle()

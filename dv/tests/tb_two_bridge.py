@@ -316,8 +316,11 @@ async def random_stream(env, side, lines, operations, window):
 async def test_two_bridge_random(dut):
     home = HomeConfig(grant_latency=(5, 40), read_latency=(5, 40), comp_latency=(5, 30),
                       retry_latency=(2, 6), retry_rate=0.05, grant_snoop_fraction=0.05,
-                      grant_snoop_delay=(0, 8), grant_resources=4)
+                      grant_snoop_delay=(0, 8), grant_resources=4, snoop_bound=16,
+                      enforce_snoop_bound=True)
     env = await start(dut, home=home, max_cycles=200_000)
+    for side in env.sides:
+        side.backpressure(b_busy=0.2, r_busy=0.2)
     lines = [BASE + 0x80 * PAGE + index * LINE_BYTES for index in range(8)]
     streams = [cocotb.start_soon(random_stream(env, side, lines, 500, 12)) for side in env.sides]
     await Combine(*streams)
