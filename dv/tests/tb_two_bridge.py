@@ -315,9 +315,9 @@ async def random_stream(env, side, lines, operations, window):
 @cocotb.test()
 async def test_two_bridge_random(dut):
     home = HomeConfig(grant_latency=(5, 40), read_latency=(5, 40), comp_latency=(5, 30),
-                      retry_latency=(2, 6), retry_rate=0.05, grant_snoop_fraction=0.05,
-                      grant_snoop_delay=(0, 8), grant_resources=4, snoop_bound=16,
-                      enforce_snoop_bound=True)
+                      retry_latency=(2, 6), retry_rate=0.05, same_cycle_snoop_rate=0.02,
+                      grant_snoop_fraction=0.05, grant_snoop_delay=(0, 8), grant_resources=4,
+                      snoop_bound=16, enforce_snoop_bound=True)
     env = await start(dut, home=home, max_cycles=200_000)
     for side in env.sides:
         side.backpressure(b_busy=0.2, r_busy=0.2)
