@@ -1041,7 +1041,7 @@ test_same_line_write_meets_comp        write A to line X commits, write C to X i
 test_snoop_same_cycle_as_grant         snoop a line in the cycle its grant arrives, for the head and for a younger strict line                head forced commit and ``RELEASED``, younger ``CANCELLED`` and re-request
 test_snoop_rsps_starved                hold RSP.S credits at zero during a snoop that cancels, while the re-request is sent                   the home model sees no request before ``CANCELLED``, one owner
 test_snoop_meets_queued_cancel         containment cancels a granted line while REQ.W credits are zero, then snoop it                         one ``CANCELLED``, no ``CANCEL`` sent
-test_two_bridge_resource_split         two home resources, head retried while younger strict writes hold both                                 the home reclaims by snoop, both streams drain
+test_head_retry_resource_reclaim       two home resources, head retried while younger strict writes hold both                                 the home reclaims by snoop, both streams drain
 test_read_same_line_races_commit       home delays DAT.O while a read of the same line arrives after the strict write committed               read data includes the write
 test_phantom_dirty_lines_random        phantom agents hold lines modified, random grants and snoops                                           final memory and reads match the model
 test_two_bridge_random                 two bridges write strict data and flag pairs and relaxed lines to eight lines, with retries and snoops each bridge's order at the home, final memory, reads, no hang
