@@ -21,7 +21,7 @@ PARAMS_no_relaxed := RELAXED_EN=0
 vl_params   = $(foreach p,$(PARAMS_$(1)),-G$(p))
 sl_params   = $(foreach p,$(PARAMS_$(1)),-G $(p))
 
-.PHONY: all lint elab test model formal synth synth-reduced mutants clean
+.PHONY: all lint elab test model formal age-area synth synth-reduced mutants clean
 
 all: lint elab test
 
@@ -73,6 +73,12 @@ model:
 
 formal:
 	bash dv/formal/run_formal.sh $(CURDIR)/$(BUILD)/formal
+
+# Generic Yosys mapping of the full-size age matrix alone, for its cell count
+age-area:
+	@mkdir -p $(BUILD)/age
+	cd $(BUILD)/age && yosys -q -l yosys.log -p "read_slang -I $(AGL_ROOT)/rtl/include $(AGL_ROOT)/rtl/order/agl_age_matrix.sv --top agl_age_matrix -G ENTRIES=128; synth -top agl_age_matrix -flatten -noabc; tee -o stat.txt stat"
+	@sed -n '/cells$$/,/^$$/p' $(BUILD)/age/stat.txt
 
 synth:
 	bash syn/synth.sh

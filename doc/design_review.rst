@@ -52,3 +52,17 @@ No. Failing case                                                                
 19  A retried write is failed by containment, and its record waits for a credit grant that it will never use, so it never ends.                             high     A failed line with no grant and no request outstanding ends after its predecessor. A retried failed line spends its reissue and cancels the grant.         message model msg_retry (deadlock with containment), planned: test_contained_retry_ends_record
 20  After the containment clear, every read fails until a new strict write arrives, because its stamp equals the last number of the window.                 medium   Each AR records a 1-bit epoch at acceptance, and the closed window fails only reads of the epoch before the clear.                                         message model msg_fault (read after clear), test_read_after_contain_clear
 === ======================================================================================================================================================= ======== ========================================================================================================================================================== ================================================================================================================================================================
+
+3. Architecture Changes
+=======================
+
+The changes below were made after both reviews. Each row gives the case that
+led to the change, and the runs that show the strict stream unchanged. The
+cell counts come from ``make age-area``, a generic Yosys mapping of the age
+matrix alone at 128 entries, run on the revision before and after the change.
+
+=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
+No. Case                                                                                                                                                                                                              Severity Fix or decision                                                                                                                                                                                                                                                             Covered by
+=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
+21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells. decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells. make formal, dv/unit order tests, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (reduced sizes), test_write_throughput (make test), make age-area
+=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================

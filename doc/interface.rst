@@ -555,13 +555,22 @@ record never ends because its tracker retired.
 The head is the oldest uncommitted write tracker of either class. A granted
 tracker may commit when it is relaxed or the head. Relaxed writes therefore
 pass strict ones, and a strict write never passes any older write. One line
-commits per cycle. A snoop's forced commit goes first, then the head, then the
-oldest eligible relaxed line. A failed line, and a line with an all-zero mask,
-retires through the same selection without a ``COMMIT``. A failed relaxed line
-retires only as the head. A relaxed line with an all-zero mask, or a rejected
-relaxed burst, needs no grant and may retire ahead of older lines, so its B
-can return before theirs. When the last line of a strict AW retires, the
-committed strict sequence advances to that AW's number.
+commits per cycle. A snoop's forced commit goes first, then the head, then a
+relaxed line picked round robin. A failed line, and a line with an all-zero
+mask, retires through the same selection without a ``COMMIT``. A failed
+relaxed line retires only as the head. A relaxed line with an all-zero mask,
+or a rejected relaxed burst, needs no grant and may retire ahead of older
+lines, so its B can return before theirs. When the last line of a strict AW
+retires, the committed strict sequence advances to that AW's number.
+
+Relaxed lines carry no order among themselves, so the relaxed pick does not
+follow age. A round-robin pointer offers one ready relaxed line per cycle and
+moves on to the next ready relaxed line in every cycle, whether or not the
+offer commits. A ready relaxed line is offered within ``WR_TRACKERS`` cycles,
+and a relaxed line that keeps losing its turn to the head still commits once
+it is the head itself. Age order is kept only for the head, which needs the
+oldest and second-oldest uncommitted trackers, and the age matrix holds the
+order of each pair of trackers in one flop.
 
 In merge builds a partial line waits for ``GRANT_DATA``, merges the home's
 data under the inverse of its mask, and commits a full line. If the grant is
@@ -642,6 +651,7 @@ WRAP burst returning to its first line            two lines for that line, commi
 strict writes to different lines                  commit in acceptance order
 relaxed write and older strict write              order free
 strict write and older relaxed write              the relaxed write commits first
+two relaxed writes to different lines             order free
 read after strict writes                          data includes every strict write accepted before the AR
 read after relaxed writes, same or other line     order free per line, and each line is seen whole before or after a commit
 AW and AR accepted in one cycle                   the AW counts as older than the AR

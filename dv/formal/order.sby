@@ -18,7 +18,7 @@ cover: smtbmc boolector
 # The concurrent assertions of the RTL are compiled out, because Yosys reads
 # only immediate assertions. They run in Verilator instead.
 [script]
-read_slang -D AGL_NO_ASSERT -I . agl_pkg.sv agl_fabric_pkg.sv agl_pick_lowest.sv agl_free_list.sv agl_age_matrix.sv agl_wr_contain.sv agl_wr_order.sv agl_wr_order_fv.sv --top agl_wr_order_fv
+read_slang -D AGL_NO_ASSERT -I . agl_pkg.sv agl_fabric_pkg.sv agl_pick_lowest.sv agl_rr_arb.sv agl_free_list.sv agl_age_matrix.sv agl_wr_contain.sv agl_wr_order.sv agl_wr_order_fv.sv --top agl_wr_order_fv
 prep -top agl_wr_order_fv
 async2sync
 
@@ -27,6 +27,7 @@ async2sync
 ../../rtl/pkg/agl_pkg.sv
 ../../rtl/pkg/agl_fabric_pkg.sv
 ../../rtl/common/agl_pick_lowest.sv
+../../rtl/common/agl_rr_arb.sv
 ../../rtl/common/agl_free_list.sv
 ../../rtl/order/agl_age_matrix.sv
 ../../rtl/order/agl_wr_contain.sv

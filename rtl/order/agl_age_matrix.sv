@@ -6,8 +6,8 @@
 
 module agl_age_matrix #(
     parameter  int unsigned ENTRIES   = 128,
-    parameter  int unsigned PORTS     = 2,
-    localparam int unsigned IDX_WIDTH = $clog2(ENTRIES)
+    localparam int unsigned IDX_WIDTH = $clog2(ENTRIES),
+    localparam int unsigned PAIRS     = ENTRIES * (ENTRIES - 1) / 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,46 +15,54 @@ module agl_age_matrix #(
     input logic                 insert_i,
     input logic [IDX_WIDTH-1:0] insert_idx_i,
 
-    input  logic [PORTS-1:0][ENTRIES-1:0] req_i,
-    output logic [PORTS-1:0][ENTRIES-1:0] first_o,
-    output logic [PORTS-1:0][ENTRIES-1:0] second_o
+    input  logic [ENTRIES-1:0] req_i,
+    output logic [ENTRIES-1:0] first_o,
+    output logic [ENTRIES-1:0] second_o
 );
 
   typedef logic [ENTRIES-1:0] row_t;
+  typedef logic [PAIRS-1:0] pair_vec_t;
+
+  // Position of pair (row, col), row < col, in the packed upper triangle
+  function automatic int unsigned pair_index(input int unsigned row, input int unsigned col);
+    return ((row * (2 * ENTRIES - row - 1)) >> 1) + (col - row - 1);
+  endfunction
 
   // ==========================================================================
-  // Order rows
+  // Upper triangle
   // ==========================================================================
-  // older_q[i][j] is set when entry j was inserted before entry i. Both
-  // triangles are kept, so every update and every pick is a whole-row
-  // operation and no transpose is needed. An inserted entry sees every other
-  // entry as older, and drops out of every other row.
+  // Bit (i, j), i < j, is set when entry j was inserted before entry i. The
+  // lower triangle is its complement and is only wired, so an entry's order
+  // against another is held exactly once. An inserted entry sees every
+  // other entry as older.
 
-  row_t older_q[ENTRIES];
-  row_t older_d[ENTRIES];
-  row_t insert_onehot;
+  pair_vec_t order_q;
+  pair_vec_t order_d;
+  row_t      insert_onehot;
+  row_t      older         [ENTRIES];
 
   assign insert_onehot = insert_i ? (row_t'(1) << insert_idx_i) : '0;
 
-  always_comb begin
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (insert_onehot[i]) begin
-        older_d[i] = ~insert_onehot;
-      end else begin
-        older_d[i] = older_q[i] & ~insert_onehot;
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_row
+    for (genvar j = 0; j < ENTRIES; j++) begin : g_col
+      if (j > i) begin : g_upper
+        localparam int unsigned PAIR = pair_index(i, j);
+
+        assign order_d[PAIR] = insert_onehot[i] || (order_q[PAIR] && !insert_onehot[j]);
+        assign older[i][j]   = order_q[PAIR];
+      end else if (j < i) begin : g_lower
+        assign older[i][j] = !order_q[pair_index(j, i)];
+      end else begin : g_self
+        assign older[i][j] = 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned i = 0; i < ENTRIES; i++) begin
-        older_q[i] <= '0;
-      end
+      order_q <= '0;
     end else begin
-      for (int unsigned i = 0; i < ENTRIES; i++) begin
-        older_q[i] <= older_d[i];
-      end
+      order_q <= order_d;
     end
   end
 
@@ -86,18 +94,16 @@ module agl_age_matrix #(
   endfunction
 
   // ==========================================================================
-  // Oldest and second-oldest per port
+  // Oldest and second-oldest
   // ==========================================================================
 
-  logic [PORTS-1:0][ENTRIES-1:0][1:0] count;
+  logic [ENTRIES-1:0][1:0] count;
 
   always_comb begin
-    for (int unsigned p = 0; p < PORTS; p++) begin
-      for (int unsigned i = 0; i < ENTRIES; i++) begin
-        count[p][i]    = count_older(older_q[i] & req_i[p]);
-        first_o[p][i]  = req_i[p][i] & ~count[p][i][0];
-        second_o[p][i] = req_i[p][i] & count[p][i][0] & ~count[p][i][1];
-      end
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      count[i]    = count_older(older[i] & req_i);
+      first_o[i]  = req_i[i] & ~count[i][0];
+      second_o[i] = req_i[i] & count[i][0] & ~count[i][1];
     end
   end
 
@@ -105,11 +111,12 @@ module agl_age_matrix #(
   // Assertions
   // ==========================================================================
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_check
-    `AGL_ASSERT(a_first_onehot, $onehot0(first_o[p]))
-    `AGL_ASSERT(a_second_onehot, $onehot0(second_o[p]))
-    `AGL_ASSERT(a_first_when_req, (|req_i[p]) |-> (|first_o[p]))
-    `AGL_ASSERT(a_second_after_first, (|second_o[p]) |-> (|first_o[p]))
-  end
+  `AGL_ASSERT(a_first_onehot, $onehot0(first_o))
+  `AGL_ASSERT(a_second_onehot, $onehot0(second_o))
+  `AGL_ASSERT(a_first_when_req, (|req_i) |-> (|first_o))
+  `AGL_ASSERT(a_second_when_two, ($countones(req_i) > 1) |-> (|second_o))
+  `AGL_ASSERT(a_second_after_first, (|second_o) |-> (|first_o))
+  `AGL_ASSERT(a_insert_youngest, insert_i |=> !first_o[$past(insert_idx_i)] ||
+                                              ($countones(req_i) < 2))
 
 endmodule

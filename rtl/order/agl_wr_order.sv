@@ -62,17 +62,13 @@ module agl_wr_order
 );
 
   localparam int unsigned IDX_WIDTH = $clog2(WR_TRACKERS);
-  localparam int unsigned PORT_UNCOMMITTED = 0;
-  localparam int unsigned PORT_RELAXED = 1;
-  localparam int unsigned AGE_PORTS = 2;
   localparam int unsigned CHECK_OLDEST = 0;
   localparam int unsigned CHECK_SECOND = 1;
   localparam int unsigned CHECKS = 2;
   localparam int unsigned PICK_OLDEST = 0;
   localparam int unsigned PICK_SECOND = 1;
-  localparam int unsigned PICK_RELAXED_FIRST = 2;
-  localparam int unsigned PICK_RELAXED_SECOND = 3;
-  localparam int unsigned PICKS = 4;
+  localparam int unsigned PICK_RELAXED = 2;
+  localparam int unsigned PICKS = 3;
 
   typedef logic [IDX_WIDTH-1:0] idx_t;
   typedef logic [WR_TRACKERS-1:0] trk_vec_t;
@@ -343,29 +339,50 @@ module agl_wr_order
   // ==========================================================================
   // Age order
   // ==========================================================================
-  // The oldest and second-oldest of each set are registered one-hot. They
-  // describe the set as it was one cycle ago, and the only tracker that has
-  // left it since is the one selected in that cycle (s2_onehot_q). Lines
-  // entered since are younger than both, so they never change the answer.
+  // The oldest and second-oldest uncommitted trackers are registered
+  // one-hot. They describe the set as it was one cycle ago, and the only
+  // tracker that has left it since is the one selected in that cycle
+  // (s2_onehot_q). Lines entered since are younger than both, so they never
+  // change the answer.
 
-  logic [AGE_PORTS-1:0][WR_TRACKERS-1:0] age_req;
-  logic [AGE_PORTS-1:0][WR_TRACKERS-1:0] age_first;
-  logic [AGE_PORTS-1:0][WR_TRACKERS-1:0] age_second;
-
-  assign age_req[PORT_UNCOMMITTED] = uncommitted;
-  assign age_req[PORT_RELAXED]     = relaxed_ready;
+  trk_vec_t age_first;
+  trk_vec_t age_second;
 
   agl_age_matrix #(
-      .ENTRIES(WR_TRACKERS),
-      .PORTS  (AGE_PORTS)
+      .ENTRIES(WR_TRACKERS)
   ) u_age (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .insert_i    (line_valid_i),
       .insert_idx_i(line_idx),
-      .req_i       (age_req),
+      .req_i       (uncommitted),
       .first_o     (age_first),
       .second_o    (age_second)
+  );
+
+  // --------------------------------------------------------------------------
+  // Relaxed pick
+  // --------------------------------------------------------------------------
+  // Relaxed lines have no order among themselves, so the relaxed candidate
+  // comes from a round robin over the ready relaxed lines and not from the
+  // age matrix. The pointer moves on every cycle, so the registered pick
+  // never repeats the line it offered in the cycle before while another is
+  // ready, and back-to-back relaxed commits need no second pick.
+
+  trk_vec_t relaxed_next;
+  idx_t     relaxed_next_idx;
+  logic     relaxed_next_valid;
+
+  agl_rr_arb #(
+      .N(WR_TRACKERS)
+  ) u_relaxed_rr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (relaxed_ready),
+      .advance_i  (1'b1),
+      .gnt_o      (relaxed_next),
+      .gnt_idx_o  (relaxed_next_idx),
+      .gnt_valid_o(relaxed_next_valid)
   );
 
   trk_vec_t pick_d     [ PICKS];
@@ -373,10 +390,9 @@ module agl_wr_order
   seq_t     check_seq_d[CHECKS];
   seq_t     check_seq_q[CHECKS];
 
-  assign pick_d[PICK_OLDEST]         = age_first[PORT_UNCOMMITTED];
-  assign pick_d[PICK_SECOND]         = age_second[PORT_UNCOMMITTED];
-  assign pick_d[PICK_RELAXED_FIRST]  = age_first[PORT_RELAXED];
-  assign pick_d[PICK_RELAXED_SECOND] = age_second[PORT_RELAXED];
+  assign pick_d[PICK_OLDEST]  = age_first;
+  assign pick_d[PICK_SECOND]  = age_second;
+  assign pick_d[PICK_RELAXED] = relaxed_next;
 
   // The head candidates' numbers are registered with the picks. A line
   // entered this cycle is in neither pick, so seq_q needs no bypass.
@@ -452,11 +468,9 @@ module agl_wr_order
       pick_idx[p]     = encode(pick_q[p]);
     end
 
-    // Relaxed picks must also still be in relaxed_ready
-    for (int unsigned p = PICK_RELAXED_FIRST; p < PICKS; p++) begin
-      pick_open[p] = (pick_live[p] && pick_settled[p]) &&
-          (pick_ready[p] && pick_relaxed[p]) && !pick_locked[p];
-    end
+    // The relaxed pick must also still be in relaxed_ready
+    pick_open[PICK_RELAXED] = (pick_live[PICK_RELAXED] && pick_settled[PICK_RELAXED]) &&
+        (pick_ready[PICK_RELAXED] && pick_relaxed[PICK_RELAXED]) && !pick_locked[PICK_RELAXED];
   end
 
   // --------------------------------------------------------------------------
@@ -536,10 +550,10 @@ module agl_wr_order
   // ==========================================================================
   // Commit select
   // ==========================================================================
-  // Priority is a forced commit, then the head, then the oldest ready
-  // relaxed line. A tracker under a snoop query is locked out for the cycle.
-  // Each of the three candidates is judged on its own facts, and only the
-  // winner is encoded for S2.
+  // Priority is a forced commit, then the head, then the relaxed pick. A
+  // tracker under a snoop query is locked out for the cycle. Each of the
+  // three candidates is judged on its own facts, and only the winner is
+  // encoded for S2.
 
   // Forced candidate, found with its facts in one tree. A forced tracker
   // is granted and not merging until it is selected, so it is always ready
@@ -580,23 +594,16 @@ module agl_wr_order
     end
   end
 
-  // Relaxed candidate
-  logic     relaxed_first_hit;
+  // Relaxed candidate. A relaxed pick that hits has not failed.
   logic     relaxed_hit;
   trk_vec_t relaxed_onehot;
   idx_t     relaxed_idx;
   logic     relaxed_granted;
 
-  assign relaxed_first_hit = pick_open[PICK_RELAXED_FIRST];
-  assign relaxed_hit = pick_open[PICK_RELAXED_FIRST] || pick_open[PICK_RELAXED_SECOND];
-  assign relaxed_onehot = relaxed_first_hit ? pick_q[PICK_RELAXED_FIRST] :
-                                              pick_q[PICK_RELAXED_SECOND];
-  assign relaxed_idx = relaxed_first_hit ? pick_idx[PICK_RELAXED_FIRST] :
-                                           pick_idx[PICK_RELAXED_SECOND];
-
-  // A relaxed pick that hits has not failed
-  assign relaxed_granted = relaxed_first_hit ? pick_granted[PICK_RELAXED_FIRST] :
-                                               pick_granted[PICK_RELAXED_SECOND];
+  assign relaxed_hit     = pick_open[PICK_RELAXED];
+  assign relaxed_onehot  = pick_q[PICK_RELAXED];
+  assign relaxed_idx     = pick_idx[PICK_RELAXED];
+  assign relaxed_granted = pick_granted[PICK_RELAXED];
 
   // Containment reaches a candidate only through the head. A relaxed pick
   // is never strict, so it is never the contained head.
@@ -818,10 +825,19 @@ module agl_wr_order
 
   assign idle_o              = pool_full && !s2_valid_q && !s3_valid_q;
 
-  // Fields the ordering engine has no use for, and the upper index bits of
-  // builds with fewer trackers
+  // Fields the ordering engine has no use for, the upper index bits of
+  // builds with fewer trackers, and the encoded relaxed pick, which is
+  // encoded again from the registered one-hot
   logic unused_inputs;
-  assign unused_inputs = ^{line_i.id, line_i.age, pool_empty, fail_trk_i, snp_query_trk_i};
+  assign unused_inputs = ^{
+    line_i.id,
+    line_i.age,
+    pool_empty,
+    fail_trk_i,
+    snp_query_trk_i,
+    relaxed_next_idx,
+    relaxed_next_valid
+  };
 
   // ==========================================================================
   // Assertions
@@ -945,6 +961,28 @@ module agl_wr_order
   `AGL_ASSERT(a_head_commit_bounded, head_wait_q < WR_TRACKERS)
   `AGL_ASSERT(a_head_before_relaxed,
               (head_hit && !forced_hit) |-> (select_hit && (select_idx == head_idx)))
+
+  // relaxed offer: a line that stays ready is picked within WR_TRACKERS
+  // cycles, counted from the arbiter's grant before it is registered
+  int unsigned relaxed_wait_q[WR_TRACKERS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+        relaxed_wait_q[i] <= 0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+        relaxed_wait_q[i] <= (relaxed_ready[i] && !relaxed_next[i]) ? relaxed_wait_q[i] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < WR_TRACKERS; i++) begin : g_relaxed_offer
+    `AGL_ASSERT(a_relaxed_offer_bounded, relaxed_wait_q[i] < WR_TRACKERS)
+  end
+
+  `AGL_ASSERT(a_relaxed_pick_ready, (relaxed_next & ~relaxed_ready) == '0)
 
   // DAT.O credit
   `AGL_ASSERT(a_reserve_with_credit, dato_reserve_o |-> dato_credit_i)
