@@ -882,7 +882,12 @@ async def random_traffic(dut):
         if window_cycle is not None and bench.model.window is None and bench.now - window_cycle > 80:
             window_cycle = None
         if granted and window_cycle is None and rng.random() < 0.1:
-            bench.query = (rng.choice(granted).trk, "auto")
+            # Most granted lines are strict lines behind the head, which can only be dropped, so
+            # half of the snoops aim at a line that may keep its grant and commit as forced
+            oldest = min(line.index for line in live)
+            keepers = [line for line in granted if not line.strict or line.index == oldest]
+            targets = keepers if keepers and rng.random() < 0.5 else granted
+            bench.query = (rng.choice(targets).trk, "auto")
         await bench.cycle()
     if bench.model.window is not None and not bench.model.window.cleared:
         bench.clear_now = True

@@ -125,11 +125,7 @@ CASES = (
 )
 
 # Failing cases that the project has accepted for now, each with its reason
-KNOWN_ISSUES = {
-    "order-random_traffic-101":
-        "passes every reference check but misses its own coverage goal: the seed gives 2 forced commits "
-        "where the test asks for at least 5",
-}
+KNOWN_ISSUES = {}
 
 
 def file_list(path, only_common=False):

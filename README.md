@@ -113,7 +113,6 @@ marked in the runners' known-issue lists.
 | setup miss in the front end | at reduced size the path from the W skid buffer through WREADY and the W acceptance counter (`w_owed_q`) misses 2.604 ns by 838 ps before placement. The counter should take the AW beat count from a register and precompute both next values, so WREADY only selects between them; this is not done yet. |
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone 98,300 cells in a generic mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
 | single-line mix with longer `COMP` latency | the B-slot budget case of the design review (single-line writes with a longer `COMP` latency) has no run yet. |
-| unit test `order-random_traffic-101` | it passes every reference check but misses its own coverage goal (2 forced commits where it asks for 5). |
 | CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
 | mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
 | coverage | the `coverage` target does not exist yet. |
