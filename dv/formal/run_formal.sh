@@ -1,6 +1,6 @@
 #!/bin/bash
 # ============================================================================
-# run_formal.sh : SymbiYosys proofs of the ordering engine
+# run_formal.sh : SymbiYosys proofs of the ordering engine and pools
 # ============================================================================
 
 set -euo pipefail
@@ -11,4 +11,5 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 cd "$root/dv/formal"
+sby -f free_list.sby --prefix "$out/free_list"
 sby -f order.sby --prefix "$out/order"

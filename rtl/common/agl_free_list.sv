@@ -88,7 +88,40 @@ module agl_free_list #(
   assign empty_o = !(|free_q);
   assign full_o  = &free_q;
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
   `AGL_ASSERT(a_pop_avail, pop_i |-> avail_o)
   `AGL_ASSERT(a_push_not_free, push_i |-> !free_q[push_idx_i[$clog2(ENTRIES)-1:0]])
+
+`ifndef SYNTHESIS
+`ifndef AGL_NO_ASSERT
+
+  // Entries handed out and not yet returned, kept from the port events alone
+  // so the checks below do not lean on free_q
+  logic [ENTRIES-1:0] taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      if (push_i) begin
+        taken_q[push_idx_i[$clog2(ENTRIES)-1:0]] <= 1'b0;
+      end
+      if (pop_i) begin
+        taken_q[head_q] <= 1'b1;
+      end
+    end
+  end
+
+  `AGL_ASSERT(a_pop_not_taken, pop_i |-> !taken_q[head_q])
+  `AGL_ASSERT(a_push_was_taken, push_i |-> taken_q[push_idx_i[$clog2(ENTRIES)-1:0]])
+  `AGL_ASSERT(a_count_constant, ($countones(free_q) + $countones(taken_q)) == ENTRIES)
+  `AGL_ASSERT(a_avail_when_free, (taken_q != '1) |-> avail_o)
+  `AGL_ASSERT(a_avail_only_free, avail_o |-> !taken_q[head_q])
+
+`endif
+`endif
 
 endmodule
