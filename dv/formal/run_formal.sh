@@ -12,4 +12,5 @@ out=$(cd "$out" && pwd)
 
 cd "$root/dv/formal"
 sby -f free_list.sby --prefix "$out/free_list"
+sby -f b_slots.sby --prefix "$out/b_slots"
 sby -f order.sby --prefix "$out/order"
