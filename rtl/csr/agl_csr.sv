@@ -280,14 +280,18 @@ module agl_csr
   // Idle is sampled only once the block has been applied for a full cycle,
   // so a transfer accepted just before it shows in the idle bits first.
 
+  logic quiesce_next;
   logic quiesce_q;
   logic quiesce_held_q;
   logic quiesce_ack_q;
   logic all_idle;
   logic write_idle;
 
-  assign write_idle = status_i.front_idle && status_i.order_idle && status_i.records_idle;
-  assign all_idle   = write_idle && status_i.read_idle && status_i.fabric_idle;
+  // The AW and AR readies are flops loaded from the next value, so both
+  // ports close in the same cycle as quiesce_q rises
+  assign quiesce_next = quiesce_req_i || ctrl_quiesce_q;
+  assign write_idle   = status_i.front_idle && status_i.order_idle && status_i.records_idle;
+  assign all_idle     = write_idle && status_i.read_idle && status_i.fabric_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,7 +299,7 @@ module agl_csr
       quiesce_held_q <= 1'b0;
       quiesce_ack_q  <= 1'b0;
     end else begin
-      quiesce_q      <= quiesce_req_i || ctrl_quiesce_q;
+      quiesce_q      <= quiesce_next;
       quiesce_held_q <= quiesce_q;
       quiesce_ack_q  <= quiesce_q && (quiesce_ack_q || (quiesce_held_q && all_idle));
     end
@@ -309,7 +313,7 @@ module agl_csr
 
   always_comb begin
     cfg_o               = '0;
-    cfg_o.quiesce       = quiesce_q;
+    cfg_o.quiesce_next  = quiesce_next;
     cfg_o.contain_clear = contain_clear_q;
     cfg_o.timeout_tick  = timeout_tick_q;
     cfg_o.retry_limit   = retry_limit_q;
@@ -371,7 +375,7 @@ module agl_csr
   `AGL_ASSERT_KNOWN(a_err_known_1, err_valid_i[1], err_i[1])
   `AGL_ASSERT(a_clear_pulse, cfg_o.contain_clear |=> !cfg_o.contain_clear)
   `AGL_ASSERT(a_tick_needs_prescale, cfg_o.timeout_tick |-> ($past(timeout_q) != '0))
-  `AGL_ASSERT(a_ack_needs_request, quiesce_ack_o |-> $past(cfg_o.quiesce))
+  `AGL_ASSERT(a_ack_needs_request, quiesce_ack_o |-> $past(quiesce_q))
   `AGL_ASSERT(a_irq_follows_status, irq_o == $past(|(err_status_q & irq_enable_q)))
 
   `AGL_COVER(c_slverr, apb_pready_o && apb_pslverr_o)

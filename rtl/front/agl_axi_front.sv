@@ -38,7 +38,7 @@ module agl_axi_front
     output logic             s_axi_bvalid_o,
     input  logic             s_axi_bready_i,
 
-    input  logic         aw_block_i,
+    input  logic         aw_block_next_i,
     output order_stamp_t order_stamp_o,
 
     input  logic     trk_avail_i,
@@ -91,9 +91,8 @@ module agl_axi_front
   // AW acceptance and sequence numbers
   // ==========================================================================
 
-  logic      slot_accept_ok;
-  logic      aw_skid_ready;
-  logic      aw_gate;
+  logic      slot_accept_next;
+  logic      aw_accept_en;
   logic      aw_fire;
   logic      aw_strict;
   seq_t      strict_seq_q;
@@ -102,11 +101,7 @@ module agl_axi_front
   age_t      age_d;
   aw_entry_t aw_in;
 
-  // The synchronized reset gates both ready outputs, because the skid buffers
-  // report ready while empty. The ports then accept in the first cycle after
-  // reset.
-  assign aw_gate                  = rst_ni && slot_accept_ok && !aw_block_i;
-  assign s_axi_awready_o          = aw_skid_ready && aw_gate;
+  assign aw_accept_en             = slot_accept_next && !aw_block_next_i;
   assign aw_fire                  = s_axi_awvalid_i && s_axi_awready_o;
   assign aw_strict                = !RELAXED_EN || !s_axi_awuser_i;
 
@@ -143,14 +138,15 @@ module agl_axi_front
   agl_skid #(
       .WIDTH($bits(aw_entry_t))
   ) u_aw_skid (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(s_axi_awvalid_i && aw_gate),
-      .ready_o(aw_skid_ready),
-      .data_i (aw_in),
-      .valid_o(aw_valid),
-      .ready_i(aw_pop),
-      .data_o (aw_head)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (s_axi_awvalid_i),
+      .ready_o    (s_axi_awready_o),
+      .accept_en_i(aw_accept_en),
+      .data_i     (aw_in),
+      .valid_o    (aw_valid),
+      .ready_i    (aw_pop),
+      .data_o     (aw_head)
   );
 
   // ==========================================================================
@@ -159,27 +155,40 @@ module agl_axi_front
 
   localparam int unsigned OWED_WIDTH = BSLOT_WIDTH + 10;
 
-  logic                  w_skid_ready;
-  logic                  w_valid;
-  logic                  w_fire;
-  logic                  w_gate;
-  logic                  w_port_fire;
-  logic [OWED_WIDTH-1:0] w_owed_q;
-  w_entry_t              w_in;
-  w_entry_t              w_head;
+  typedef logic [OWED_WIDTH-1:0] owed_t;
 
-  // A beat is taken only against an accepted AW, so W never runs ahead of a
-  // blocked AW during quiesce
-  assign w_gate         = rst_ni && (w_owed_q != '0);
-  assign s_axi_wready_o = w_skid_ready && w_gate;
-  assign w_port_fire    = s_axi_wvalid_i && s_axi_wready_o;
+  logic     w_valid;
+  logic     w_fire;
+  logic     w_port_fire;
+  logic     w_accept_en;
+  owed_t    w_owed_q;
+  owed_t    w_owed_d;
+  owed_t    owed_keep_add_q;
+  owed_t    owed_take_add_q;
+  owed_t    owed_keep;
+  owed_t    owed_take;
+  w_entry_t w_in;
+  w_entry_t w_head;
+
+  // The beats of an accepted AW join the owed count one cycle late, from a
+  // register. Both next counts are then sums of flops, and the port handshake
+  // only selects between them. A beat is taken only against an accepted AW,
+  // so W never runs ahead of an AW blocked by quiesce.
+  assign w_port_fire = s_axi_wvalid_i && s_axi_wready_o;
+  assign owed_keep   = w_owed_q + owed_keep_add_q;
+  assign owed_take   = w_owed_q + owed_take_add_q;
+  assign w_owed_d    = w_port_fire ? owed_take : owed_keep;
+  assign w_accept_en = aw_fire || (w_port_fire ? (owed_take != '0) : (owed_keep != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_owed_q <= '0;
+      w_owed_q        <= '0;
+      owed_keep_add_q <= '0;
+      owed_take_add_q <= '1;
     end else begin
-      w_owed_q <= w_owed_q + (aw_fire ? OWED_WIDTH'(s_axi_awlen_i) + OWED_WIDTH'(1) : '0) -
-                  OWED_WIDTH'(w_port_fire);
+      w_owed_q        <= w_owed_d;
+      owed_keep_add_q <= aw_fire ? owed_t'(s_axi_awlen_i) + owed_t'(1) : '0;
+      owed_take_add_q <= aw_fire ? owed_t'(s_axi_awlen_i) : '1;
     end
   end
 
@@ -190,14 +199,15 @@ module agl_axi_front
   agl_skid #(
       .WIDTH($bits(w_entry_t))
   ) u_w_skid (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(s_axi_wvalid_i && w_gate),
-      .ready_o(w_skid_ready),
-      .data_i (w_in),
-      .valid_o(w_valid),
-      .ready_i(w_fire),
-      .data_o (w_head)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (s_axi_wvalid_i),
+      .ready_o    (s_axi_wready_o),
+      .accept_en_i(w_accept_en),
+      .data_i     (w_in),
+      .valid_o    (w_valid),
+      .ready_i    (w_fire),
+      .data_o     (w_head)
   );
 
   // ==========================================================================
@@ -358,7 +368,7 @@ module agl_axi_front
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .accept_i         (aw_fire),
-      .accept_ok_o      (slot_accept_ok),
+      .accept_ok_next_o (slot_accept_next),
       .alloc_i          (aw_pop),
       .alloc_id_i       (aw_head.id),
       .alloc_avail_o    (slot_avail),
@@ -405,6 +415,8 @@ module agl_axi_front
   `AGL_ASSERT_HANDSHAKE(a_line, line_valid_o, line_ready_i, line_o)
   `AGL_ASSERT_KNOWN(a_line_known, line_valid_o, line_o)
   `AGL_ASSERT(a_wlast, w_fire |-> (w_head.last == walk_burst_last))
+  `AGL_ASSERT(a_w_owed, w_port_fire |-> (owed_keep != '0))
+  `AGL_ASSERT(a_aw_blocked, aw_block_next_i |=> !s_axi_awready_o)
   `AGL_ASSERT(a_incr_4k, walk_valid |-> !walk_page_cross)
   `AGL_ASSERT(a_trk_pop, trk_pop_o |-> trk_avail_i && (32'(trk_idx_i) < WR_TRACKERS))
   `AGL_ASSERT(a_rec_pop, rec_pop_o |-> rec_avail_i && (32'(rec_idx_i) < LINE_RECORDS))

@@ -13,7 +13,7 @@ module agl_b_slots
     input logic rst_ni,
 
     input  logic accept_i,
-    output logic accept_ok_o,
+    output logic accept_ok_next_o,
 
     input  logic    alloc_i,
     input  axi_id_t alloc_id_i,
@@ -80,7 +80,8 @@ module agl_b_slots
 
   slot_credit_t credits_q;
   slot_credit_t credits_d;
-  logic         accept_ok_q;
+  logic         credits_zero;
+  logic         credits_one;
 
   logic         link_valid_q;
   slot_t        link_slot_q;
@@ -139,15 +140,18 @@ module agl_b_slots
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credits_q   <= slot_credit_t'(B_SLOTS);
-      accept_ok_q <= 1'b1;
+      credits_q <= slot_credit_t'(B_SLOTS);
     end else begin
-      credits_q   <= credits_d;
-      accept_ok_q <= credits_d != '0;
+      credits_q <= credits_d;
     end
   end
 
-  assign accept_ok_o = accept_ok_q;
+  // The front end registers AWREADY from this, so the zero test of the next
+  // count is decoded from credits_q and the two handshakes, not from the sum
+  assign credits_zero     = credits_q == '0;
+  assign credits_one      = credits_q == slot_credit_t'(1);
+  assign accept_ok_next_o = !((credits_zero && (accept_i == b_port_fire)) ||
+                              (credits_one && accept_i && !b_port_fire));
 
   // ==========================================================================
   // B pick
@@ -218,14 +222,15 @@ module agl_b_slots
   agl_skid #(
       .WIDTH(ID_WIDTH + BRESP_WIDTH)
   ) u_b_skid (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(send_valid),
-      .ready_o(b_ready),
-      .data_i (b_in),
-      .valid_o(s_axi_bvalid_o),
-      .ready_i(s_axi_bready_i),
-      .data_o (b_out)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (send_valid),
+      .ready_o    (b_ready),
+      .accept_en_i(1'b1),
+      .data_i     (b_in),
+      .valid_o    (s_axi_bvalid_o),
+      .ready_i    (s_axi_bready_i),
+      .data_o     (b_out)
   );
 
   assign s_axi_bid_o   = b_out[ID_WIDTH+BRESP_WIDTH-1:BRESP_WIDTH];
@@ -359,7 +364,8 @@ module agl_b_slots
   // Assertions
   // ==========================================================================
 
-  `AGL_ASSERT(a_accept_ok, accept_i |-> accept_ok_q)
+  `AGL_ASSERT(a_accept_ok, accept_i |-> !credits_zero)
+  `AGL_ASSERT(a_accept_ok_next, accept_ok_next_o == (credits_d != '0))
   `AGL_ASSERT(a_alloc_avail, alloc_i |-> alloc_avail_o)
   `AGL_ASSERT(a_idle_pool, idle_o |-> (free_count_q == slot_credit_t'(B_SLOTS)))
   `AGL_ASSERT(a_pool_credits, free_count_q >= credits_q)

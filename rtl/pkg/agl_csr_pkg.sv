@@ -88,7 +88,7 @@ package agl_csr_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic                       quiesce;
+    logic                       quiesce_next;
     logic                       contain_clear;
     logic                       timeout_tick;
     logic [RETRY_CNT_WIDTH-1:0] retry_limit;

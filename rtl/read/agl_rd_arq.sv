@@ -21,7 +21,7 @@ module agl_rd_arq
     input  logic            s_axi_arvalid_i,
     output logic            s_axi_arready_o,
 
-    input logic         ar_block_i,
+    input logic         ar_block_next_i,
     input order_stamp_t order_stamp_i,
     input seq_t         commit_seq_i,
     input contain_t     contain_i,
@@ -86,8 +86,6 @@ module agl_rd_arq
   // accepted in the same cycle is already counted by order_stamp_i.
 
   ar_entry_t accept_entry;
-  logic      skid_ready;
-  logic      skid_in_valid;
   logic      in_valid;
   logic      in_ready;
   ar_entry_t in_entry;
@@ -104,22 +102,18 @@ module agl_rd_arq
     accept_entry.epoch = contain_i.epoch;
   end
 
-  // The synchronized reset gates ready, because the skid buffer reports
-  // ready while empty. AR is then accepted in the first cycle after reset.
-  assign s_axi_arready_o = skid_ready && rst_ni && !ar_block_i;
-  assign skid_in_valid   = s_axi_arvalid_i && s_axi_arready_o;
-
   agl_skid #(
       .WIDTH(ENTRY_WIDTH)
   ) u_ar_skid (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(skid_in_valid),
-      .ready_o(skid_ready),
-      .data_i (accept_entry),
-      .valid_o(in_valid),
-      .ready_i(in_ready),
-      .data_o (in_entry)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (s_axi_arvalid_i),
+      .ready_o    (s_axi_arready_o),
+      .accept_en_i(!ar_block_next_i),
+      .data_i     (accept_entry),
+      .valid_o    (in_valid),
+      .ready_i    (in_ready),
+      .data_o     (in_entry)
   );
 
   // ==========================================================================
@@ -253,14 +247,15 @@ module agl_rd_arq
   agl_skid #(
       .WIDTH(PASS_WIDTH)
   ) u_pass_skid (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(pf_pop),
-      .ready_o(pass_ready),
-      .data_i (pass_entry),
-      .valid_o(gate_valid),
-      .ready_i(gate_ready_i),
-      .data_o (gate_entry)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (pf_pop),
+      .ready_o    (pass_ready),
+      .accept_en_i(1'b1),
+      .data_i     (pass_entry),
+      .valid_o    (gate_valid),
+      .ready_i    (gate_ready_i),
+      .data_o     (gate_entry)
   );
 
   assign gate_valid_o     = gate_valid;

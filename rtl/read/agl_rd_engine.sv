@@ -34,7 +34,7 @@ module agl_rd_engine
     output logic             s_axi_rvalid_o,
     input  logic             s_axi_rready_i,
 
-    input logic         ar_block_i,
+    input logic         ar_block_next_i,
     input order_stamp_t order_stamp_i,
     input seq_t         commit_seq_i,
     input contain_t     contain_i,
@@ -102,7 +102,7 @@ module agl_rd_engine
       .s_axi_arburst_i (s_axi_arburst_i),
       .s_axi_arvalid_i (s_axi_arvalid_i),
       .s_axi_arready_o (s_axi_arready_o),
-      .ar_block_i      (ar_block_i),
+      .ar_block_next_i (ar_block_next_i),
       .order_stamp_i   (order_stamp_i),
       .commit_seq_i    (commit_seq_i),
       .contain_i       (contain_i),
@@ -320,7 +320,7 @@ module agl_rd_engine
 `ifndef SYNTHESIS
   `AGL_ASSERT(a_step_has_tracker, line_step |-> trk_avail)
   `AGL_ASSERT(a_rbuf_no_read_of_write, !(rbuf_we_o && rbuf_re_o && (rbuf_waddr_o == rbuf_raddr_o)))
-  `AGL_ASSERT(a_ar_blocked, ar_block_i |-> !s_axi_arready_o)
+  `AGL_ASSERT(a_ar_blocked, ar_block_next_i |=> !s_axi_arready_o)
   `AGL_ASSERT(a_rest_covers_line, split_valid |-> (split_line_beats <= burst_rest_q))
   `AGL_ASSERT(a_line_beats_fit,
               split_valid |-> (split_line_beats != '0) && (split_line_beats <= beats_t'(256)))
