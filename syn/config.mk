@@ -36,6 +36,10 @@ export SYNTH_SLANG_ARGS    = --unroll-limit=1000000 --no-implicit-memories
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
 
+# Each unit is mapped as its own module, because mapping the flat full-size
+# netlist in one piece does not finish in useful time
+export SYNTH_HIERARCHICAL  = 1
+
 # ============================================================================
 # Register-file macros
 # ============================================================================

@@ -5,20 +5,19 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-set units {u_rst_sync u_front u_order u_snoop u_read u_fabric g_merge.u_merge u_buffer u_csr}
+# Unit instances, named by synth.sh
+set units $::env(AGL_SYN_UNITS)
 
 # ============================================================================
 # Endpoints
 # ============================================================================
 # Only D pins of flops and macro inputs are timed, because the reset net is
-# not buffered before placement and its recovery checks say nothing yet. For
-# the same reason paths from the reset synchronizer, whose output also gates
-# the port readies, are left to placement.
-
-set_false_path -from [get_cells u_rst_sync*]
+# not buffered before placement and its recovery checks say nothing yet. The
+# synchronized reset drives only asynchronous reset pins, so no exception is
+# needed for it.
 
 set macro_pins {}
-foreach inst [get_cells -quiet -filter "ref_name =~ fakeregfile*" *] {
+foreach inst [get_cells -hierarchical -quiet -filter "ref_name =~ fakeregfile*" *] {
   foreach pin [get_pins -of_objects $inst -filter "direction == input"] {
     if {![string match "*clk" [get_property $pin lib_pin_name]]} {
       lappend macro_pins $pin
@@ -32,24 +31,103 @@ foreach pin [all_registers -data_pins] {
   }
 }
 set data_pins [concat $flop_pins $macro_pins]
+if {[llength $flop_pins] == 0 || [llength $macro_pins] == 0} {
+  error "report: no flop D pins or no macro inputs found"
+}
 
-proc unit_pins {pins prefix} {
-  set selected {}
-  foreach pin $pins {
-    if {[string match "${prefix}.*" [get_full_name $pin]]} {
-      lappend selected $pin
+# Hierarchy levels are joined by '/' where a unit was kept and by '.' where
+# it was flattened, and generate scopes may come back escaped
+proc plain_name {name} {
+  return [string map {"\\" ""} $name]
+}
+
+proc unit_of {name units} {
+  set name [plain_name $name]
+  foreach unit $units {
+    if {[string match "${unit}/*" $name] || [string match "${unit}.*" $name]} {
+      return $unit
     }
   }
-  return $selected
+  return top
 }
 
 # ============================================================================
-# Area
+# Cells, area and flops per unit
 # ============================================================================
 
-puts "== cells"
-puts "instances [llength [get_cells *]]"
-puts "macros    [llength [get_cells -quiet -filter "ref_name =~ fakeregfile*" *]]"
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+
+set register_masters [dict create]
+foreach cell [all_registers -cells -edge_triggered] {
+  dict set register_masters [get_property $cell ref_name] 1
+}
+
+foreach group [concat $units top] {
+  dict set cells $group 0
+  dict set area $group 0.0
+  dict set flops $group 0
+  dict set macros $group 0
+}
+foreach inst [$block getInsts] {
+  set group [unit_of [$inst getName] $units]
+  set master [$inst getMaster]
+  set master_name [$master getName]
+  dict incr cells $group
+  dict set area $group [expr {[dict get $area $group] + \
+    double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {[string match "fakeregfile*" $master_name]} {
+    dict incr macros $group
+  } elseif {[dict exists $register_masters $master_name]} {
+    dict incr flops $group
+  }
+}
+
+# ============================================================================
+# Output drivers
+# ============================================================================
+# Every output must leave a flop, so the cell driving each output bit is
+# looked up, through buffers, and listed when it is neither a register nor a
+# tie cell
+
+set gated_outputs {}
+foreach port [get_ports -quiet [all_outputs]] {
+  set net [get_nets -quiet -of_objects $port]
+  set source ""
+  for {set step 0} {$step < 8 && $net != ""} {incr step} {
+    set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
+    if {[llength $driver] != 1} {
+      break
+    }
+    set cell [get_cells -of_objects $driver]
+    set ref [get_property $cell ref_name]
+    if {[dict exists $register_masters $ref] || [string match "fakeregfile*" $ref]} {
+      set source register
+      break
+    }
+    if {[string match "TIE*" $ref]} {
+      set source register
+      break
+    }
+    if {![string match "BUF*" $ref] && ![string match "HB*" $ref]} {
+      set source $ref
+      break
+    }
+    set net [get_nets -quiet -of_objects \
+      [get_pins -of_objects $cell -filter "direction == input"]]
+  }
+  if {$source != "register"} {
+    lappend gated_outputs "[get_full_name $port] ($source)"
+  }
+}
+
+puts "== outputs not driven by a flop"
+foreach name $gated_outputs {
+  puts "  $name"
+}
+puts "gated outputs [llength $gated_outputs]"
+
+puts "== design area"
 report_design_area
 report_cell_usage
 
@@ -67,32 +145,60 @@ report_checks -path_delay max -corner WC -to $data_pins -fields {fanout cap slew
 puts "== worst output path, corner WC"
 report_checks -path_delay max -corner WC -to [all_outputs] -digits 1
 
-puts "== worst setup slack per unit, corner WC"
-foreach unit $units {
-  set pins [unit_pins $data_pins $unit]
-  if {[llength $pins] == 0} {
-    puts [format "%-18s no endpoints" $unit]
+foreach group [concat $units top] {
+  dict set pins $group {}
+}
+foreach pin $data_pins {
+  dict lappend pins [unit_of [get_full_name $pin] $units] $pin
+}
+
+foreach group [concat $units top] {
+  set unit_pins [dict get $pins $group]
+  dict set slack $group "none"
+  dict set endpoint $group "-"
+  if {[llength $unit_pins] == 0} {
     continue
   }
-  set path [lindex [find_timing_paths -path_delay max -corner WC -to $pins] 0]
+  set path [lindex [find_timing_paths -path_delay max -corner WC -to $unit_pins] 0]
   if {$path == ""} {
-    puts [format "%-18s endpoints %6d  no constrained path" $unit [llength $pins]]
     continue
   }
-  puts [format "%-18s endpoints %6d  slack %8.1f ps  %s" $unit [llength $pins] \
-    [get_property $path slack] [get_full_name [get_property $path endpoint]]]
+  dict set slack $group [format "%.1f" [get_property $path slack]]
+  dict set endpoint $group [get_full_name [get_property $path endpoint]]
+  puts "== worst path ending in $group"
+  report_checks -path_delay max -corner WC -to $unit_pins -digits 1
 }
 
-foreach unit $units {
-  set pins [unit_pins $data_pins $unit]
-  if {[llength $pins] == 0} {
-    continue
-  }
-  puts "== worst path ending in $unit"
-  report_checks -path_delay max -corner WC -to $pins -digits 1
-}
+# ============================================================================
+# Summary
+# ============================================================================
+# The design row covers every cell, the top row only the glue outside the
+# units. A unit without a timed endpoint prints "none", which synth.sh
+# rejects.
 
-puts "== totals, corner WC, data pins"
 set worst [lindex [find_timing_paths -path_delay max -corner WC -to $data_pins] 0]
-puts "worst slack [get_property $worst slack] ps"
+if {$worst == ""} {
+  error "report: no constrained path to any data pin"
+}
+
+puts "== summary, corner WC, data pins"
+puts [format "%-16s %9s %12s %8s %6s %9s %10s  %s" unit cells area_um2 flops macros \
+  endpoints slack_ps worst_endpoint]
+set total_cells 0
+set total_area 0.0
+set total_flops 0
+set total_macros 0
+foreach group [concat $units top] {
+  puts [format "%-16s %9d %12.1f %8d %6d %9d %10s  %s" $group [dict get $cells $group] \
+    [dict get $area $group] [dict get $flops $group] [dict get $macros $group] \
+    [llength [dict get $pins $group]] [dict get $slack $group] [dict get $endpoint $group]]
+  incr total_cells [dict get $cells $group]
+  set total_area [expr {$total_area + [dict get $area $group]}]
+  incr total_flops [dict get $flops $group]
+  incr total_macros [dict get $macros $group]
+}
+puts [format "%-16s %9d %12.1f %8d %6d %9d %10.1f  %s" design $total_cells $total_area \
+  $total_flops $total_macros [llength $data_pins] [get_property $worst slack] \
+  [get_full_name [get_property $worst endpoint]]]
 report_tns -digits 1
+puts "== end of report"

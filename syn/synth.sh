@@ -16,14 +16,47 @@ if [[ -z "${FLOW_HOME:-}" || ! -f "$FLOW_HOME/Makefile" ]]; then
   exit 1
 fi
 
+units="u_front u_order u_snoop u_read u_fabric g_merge.u_merge u_buffer u_csr"
+export AGL_SYN_UNITS=$units
+
+report="$work/logs/asap7/agl_iocb/base/agl_report.log"
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" "$@")
 
 "${flow[@]}" synth
+rm -f "$report"
 "${flow[@]}" run RUN_SCRIPT="$root/syn/report.tcl" RUN_LOG_NAME_STEM=agl_report
 
-report="$work/logs/asap7/agl_iocb/base/agl_report.log"
-if ! grep -q "^worst slack" "$report"; then
+# Every unit, the top glue and the design total must have a summary row with
+# cells and a timed slack, and the report must have run to its end
+if ! awk -v units="$units" '
+  /^== summary/ { in_summary = 1; next }
+  /^== end of report/ { finished = 1 }
+  /^gated outputs [0-9]+$/ { gated = 1 }
+  in_summary && $1 != "unit" && NF >= 7 { row[$1] = $0; cells[$1] = $2; ends[$1] = $6; slack[$1] = $7 }
+  END {
+    bad = !finished
+    if (!gated) {
+      print "synth: no output driver check" > "/dev/stderr"
+      bad = 1
+    }
+    n = split(units " design", need, " ")
+    for (i = 1; i <= n; i++) {
+      u = need[i]
+      if (!(u in row) || cells[u] + 0 == 0 || ends[u] + 0 == 0 || slack[u] !~ /^-?[0-9]+\.[0-9]$/) {
+        print "synth: no complete summary row for " u > "/dev/stderr"
+        bad = 1
+      }
+    }
+    if (!("top" in row) || (ends["top"] + 0 > 0 && slack["top"] !~ /^-?[0-9]+\.[0-9]$/)) {
+      print "synth: no complete summary row for top" > "/dev/stderr"
+      bad = 1
+    }
+    exit bad
+  }' "$report"; then
   echo "synth: timing report incomplete, see $report" >&2
   exit 1
 fi
+
+grep "^gated outputs" "$report"
+sed -n '/^== summary/,/^== end of report/p' "$report"
 echo "synth: report in $report"
