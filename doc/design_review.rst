@@ -52,3 +52,14 @@ No. Failing case                                                                
 19  A retried write is failed by containment, and its record waits for a credit grant that it will never use, so it never ends.                             high     A failed line with no grant and no request outstanding ends after its predecessor. A retried failed line spends its reissue and cancels the grant.         message model msg_retry (deadlock with containment), planned: test_contained_retry_ends_record
 20  After the containment clear, every read fails until a new strict write arrives, because its stamp equals the last number of the window.                 medium   Each AR records a 1-bit epoch at acceptance, and the closed window fails only reads of the epoch before the clear.                                         message model msg_fault (read after clear), test_read_after_contain_clear
 === ======================================================================================================================================================= ======== ========================================================================================================================================================== ================================================================================================================================================================
+
+3. Implementation Findings
+==========================
+
+Findings made during implementation, with their fixes, are listed below.
+
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+No. Failing case                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                     Covered by
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+21  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires. medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts. test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================

@@ -751,9 +751,11 @@ is in reset every ready, valid and credit-return output is low, so no port
 accepts a transfer. A reset drops every transaction in flight without a
 response, clears the error log and every register to its reset value, and
 zeroes every link credit. The fabric peer must be reset with the bridge. A
-transfer may be presented in the first cycle after reset. AWREADY and ARREADY
-rise no later than the fourth rising edge at which ``rst_ni`` is high, and
-APB accesses complete from the first cycle after reset. The fabric sends once
+transfer may be presented in the first cycle after reset. Every ready output
+is a flop that is cleared by the reset and set from the next cycle's room, so
+no ready is gated by the reset. AWREADY and ARREADY rise no later than the
+fourth rising edge at which ``rst_ni`` is high, and APB accesses complete
+from the first cycle after reset. The fabric sends once
 credits have returned (section 3.2).
 
 10. Registers
