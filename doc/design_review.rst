@@ -65,3 +65,14 @@ No. Case                                                                        
 === ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
 21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells. decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells. make formal, dv/unit order tests, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (reduced sizes), test_write_throughput (make test), make age-area
 === ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
+
+4. Implementation Findings
+==========================
+
+Findings made during implementation, with their fixes, are listed below.
+
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+No. Failing case                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                     Covered by
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+22  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires. medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts. test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
