@@ -218,7 +218,9 @@ class SnoopBench(CycleBench):
                    f"{[(c, e.record.rec, e.record.trk, e.failed) for c, e in self.retires[-4:]]}")
             head = self.head()
             busy = entry.selected >= 0 and not entry.retired
-            eligible = (entry.granted and not entry.merging and not busy and entry is head
+            # The ordering engine counts a dataless grant that reaches it in the query cycle
+            granted = entry.granted or self.grant_in_cycle(trk)
+            eligible = (granted and not entry.merging and not busy and entry is head
                         and not entry.failed)
             dut.snp_query_eligible_i.value = int(eligible)
             dut.snp_query_busy_i.value = int(busy)
@@ -371,6 +373,11 @@ class SnoopBench(CycleBench):
                 entry.merging = False
         self.select(now + 1, query)
         return out
+
+    def grant_in_cycle(self, trk):
+        dut = self.dut
+        return (signal_int(dut.grant_valid_o) and signal_int(dut.grant_trk_o) == trk
+                and not signal_int(dut.grant_merging_o))
 
     def deliver(self, now, item):
         _, kind, record, extra = item
@@ -651,6 +658,45 @@ async def snoop_meets_retire(dut):
         outcomes.append((offset, snoop.status, snoop.query[1] if snoop.query else None))
     write_figure("snoop_meets_retire", f"offset, status, query  {outcomes}")
     await bench.finish()
+
+
+@cocotb.test()
+async def head_grant_pair_snoop(dut):
+    """The head's GRANT arrives with a GRANT_DATA, and its snoop meets the grant still undelivered."""
+    bench = await started(dut, "head_grant_pair_snoop")
+    bench.policy = lambda record, attempt: "held"
+    outcomes = []
+    for offset in range(4):
+        for run in (False, True):
+            base = 0x6000 + 0x10 * (2 * offset + int(run))
+            head = bench.write(base)
+            partials = [bench.write(base + 1 + number, 0xFF) for number in range(offset + 2)]
+            specs = [head] + partials
+            await bench.until(lambda: all(bench.record_of(spec) is not None and bench.record_of(spec).requests
+                                          for spec in specs), what="the requests")
+            bench.hold = True
+            record = bench.record_of(head)
+            bench.respond(0, "grant", record)
+            bench.respond(0, "grant_data", bench.record_of(partials[0]))
+            # With a run, GRANT_DATA keeps the grant port busy up to the snoop decision,
+            # which comes two cycles after the snoop enters
+            if run:
+                for number, spec in enumerate(partials[1:], start=1):
+                    bench.respond(number, "grant_data", bench.record_of(spec))
+            stag = bench.snoop(record.addr, delay=offset)
+            await bench.until(lambda: not bench.model.snoops and not bench.snoop_queue, what="the snoop answer")
+            snoop = bench.model.answered[-1]
+            expect(snoop.stag == stag, f"answer {snoop.stag} is not the head snoop {stag}")
+            outcomes.append((offset, int(run), "RELEASED" if snoop.status == RELEASED else "CANCELLED",
+                             snoop.query[1] if snoop.query else None))
+            if not run:
+                for number, spec in enumerate(partials[1:]):
+                    bench.respond(number, "grant_data", bench.record_of(spec))
+            bench.hold = False
+            await bench.finish()
+    write_figure("head_grant_pair_snoop", f"offset, GRANT_DATA run, status, query  {outcomes}")
+    bad = [outcome for outcome in outcomes if outcome[2] != "RELEASED" or outcome[3] != "force"]
+    expect(not bad, f"the strict head lost its grant to a snoop: {bad}")
 
 
 async def failed_with_grant(bench, address):

@@ -114,6 +114,7 @@ SNOOP_TESTS = [
     "error_fails",
     "timeout_late_grant",
     "merge_grant_data",
+    "head_grant_pair_snoop",
     "random_snoops",
 ]
 
