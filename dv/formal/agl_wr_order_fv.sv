@@ -86,6 +86,7 @@ module agl_wr_order_fv
       .fail_trk_i          (fail_trk_i),
       .snp_query_valid_i   (snp_query_valid_i),
       .snp_query_trk_i     (snp_query_trk_i),
+      .snp_query_grant_i   (1'b0),
       .snp_query_eligible_o(query_eligible),
       .snp_query_busy_o    (query_busy),
       .snp_force_i         (snp_force_i),

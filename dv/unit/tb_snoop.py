@@ -218,8 +218,12 @@ class SnoopBench(CycleBench):
                    f"{[(c, e.record.rec, e.record.trk, e.failed) for c, e in self.retires[-4:]]}")
             head = self.head()
             busy = entry.selected >= 0 and not entry.retired
-            # The ordering engine counts a dataless grant that reaches it in the query cycle
-            granted = entry.granted or self.grant_in_cycle(trk)
+            # The ordering engine counts a dataless grant that reaches it in the query cycle,
+            # on the grant port or with the query itself
+            query_grant = signal_int(dut.snp_query_grant_o)
+            expect(not (query_grant and entry.granted), f"cycle {now}: query grant for tracker {trk}, "
+                   f"which holds its grant already")
+            granted = entry.granted or self.grant_in_cycle(trk) or query_grant
             eligible = (granted and not entry.merging and not busy and entry is head
                         and not entry.failed)
             dut.snp_query_eligible_i.value = int(eligible)
@@ -235,8 +239,9 @@ class SnoopBench(CycleBench):
                 expect(drop and not force, f"cycle {now}: tracker {trk} neither eligible nor busy (granted "
                        f"{int(entry.granted)}, merging {int(entry.merging)}, head {int(entry is head)}) saw force "
                        f"{force} drop {drop}; log {self.log[-8:]}")
-            query = (entry, "force" if force else ("drop" if drop else "busy"))
+            query = (entry, "force" if force else ("drop" if drop else "busy"), query_grant)
         else:
+            expect(not signal_int(dut.snp_query_grant_o), f"cycle {now}: query grant without a query")
             dut.snp_query_eligible_i.value = 0
             dut.snp_query_busy_i.value = 0
             expect(not signal_int(dut.snp_force_o) and not signal_int(dut.snp_drop_o),
@@ -269,7 +274,12 @@ class SnoopBench(CycleBench):
             self.by_trk[trk] = entry
 
         if query is not None:
-            entry, action = query
+            entry, action, query_grant = query
+            if query_grant:
+                self.log.append((now, "query_grant", entry.record.trk))
+                model.event(now, "grant", (entry.record.trk, 0))
+                entry.granted = True
+                entry.merging = False
             owner = [item for item in model.snoops.values() if item.record is entry.record and item.answered < 0]
             expect(owner, f"cycle {now}: query for tracker {entry.record.trk} with no snoop to its line")
             owner[0].query = (now, action)
@@ -687,16 +697,22 @@ async def head_grant_pair_snoop(dut):
             await bench.until(lambda: not bench.model.snoops and not bench.snoop_queue, what="the snoop answer")
             snoop = bench.model.answered[-1]
             expect(snoop.stag == stag, f"answer {snoop.stag} is not the head snoop {stag}")
+            carried = any(entry[1] == "query_grant" and entry[2] == record.trk and entry[0] >= snoop.sent
+                          for entry in bench.log)
             outcomes.append((offset, int(run), "RELEASED" if snoop.status == RELEASED else "CANCELLED",
-                             snoop.query[1] if snoop.query else None))
+                             snoop.query[1] if snoop.query else None, int(carried)))
             if not run:
                 for number, spec in enumerate(partials[1:]):
                     bench.respond(number, "grant_data", bench.record_of(spec))
             bench.hold = False
             await bench.finish()
-    write_figure("head_grant_pair_snoop", f"offset, GRANT_DATA run, status, query  {outcomes}")
+    write_figure("head_grant_pair_snoop", f"offset, GRANT_DATA run, status, query, grant with query  {outcomes}")
     bad = [outcome for outcome in outcomes if outcome[2] != "RELEASED" or outcome[3] != "force"]
     expect(not bad, f"the strict head lost its grant to a snoop: {bad}")
+    # Every run keeps the grant port busy at the decision, so the case is reached only if
+    # the head's grant went with the query there
+    missed = [outcome for outcome in outcomes if outcome[1] and not outcome[4]]
+    expect(not missed, f"GRANT_DATA runs that never held the head's grant off the port: {missed}")
 
 
 async def failed_with_grant(bench, address):

@@ -31,6 +31,7 @@ module agl_wr_order
 
     input  logic    snp_query_valid_i,
     input  wr_trk_t snp_query_trk_i,
+    input  logic    snp_query_grant_i,
     output logic    snp_query_eligible_o,
     output logic    snp_query_busy_o,
     input  logic    snp_force_i,
@@ -228,6 +229,10 @@ module agl_wr_order
       if (grant_valid_i && (grant_idx == idx_t'(i))) begin
         state_d[i]   = TRK_GRANTED;
         merging_d[i] = grant_i.merging;
+      end
+      if (snp_query_valid_i && snp_query_grant_i && (query_idx == idx_t'(i))) begin
+        state_d[i]   = TRK_GRANTED;
+        merging_d[i] = 1'b0;
       end
       if (merge_done_valid_i && (merge_idx == idx_t'(i)) && merging_q[i]) begin
         merging_d[i] = 1'b0;
@@ -699,15 +704,17 @@ module agl_wr_order
   // Snoop query
   // ==========================================================================
   // A grant arriving in the query cycle counts, so a head granted and
-  // snooped together keeps its grant.
+  // snooped together keeps its grant. The query itself carries the dataless
+  // grant of its tracker when that grant has not been delivered yet, because
+  // GRANT_DATA may hold the grant port for several cycles.
 
   logic query_granted;
   logic query_is_head;
   logic query_in_s3;
 
   assign query_granted = (state_q[query_idx] == TRK_GRANTED) ||
-                         (grant_valid_i && (grant_idx == query_idx) && !grant_i.merging &&
-                          (state_q[query_idx] == TRK_WAIT));
+                         (((grant_valid_i && (grant_idx == query_idx) && !grant_i.merging) ||
+                           snp_query_grant_i) && (state_q[query_idx] == TRK_WAIT));
   assign query_is_head = head_locked;
 
   assign snp_query_busy_o = snp_query_valid_i &&
@@ -956,6 +963,10 @@ module agl_wr_order
 
   // inputs from the snoop unit and the merge engine
   `AGL_ASSERT(a_grant_waiting, grant_valid_i |-> (state_q[grant_idx] == TRK_WAIT))
+  `AGL_ASSERT(a_query_grant_waiting,
+              (snp_query_valid_i && snp_query_grant_i) |-> (state_q[query_idx] == TRK_WAIT))
+  `AGL_ASSERT(a_query_grant_alone,
+              (snp_query_valid_i && snp_query_grant_i) |-> !(grant_valid_i && (grant_idx == query_idx)))
   `AGL_ASSERT(a_merge_done_expected,
               merge_done_valid_i |-> (merging_q[merge_idx] || merge_owed_q[merge_idx]))
   `AGL_ASSERT(a_merging_granted, (merging_q & ~granted) == '0)

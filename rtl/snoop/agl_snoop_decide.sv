@@ -24,7 +24,6 @@ module agl_snoop_decide
     input  logic     owner_granted_i,
     input  logic     owner_retired_i,
     input  logic     owner_retire_failed_i,
-    input  logic     owner_grant_pending_i,
     input  logic     owner_cancel_queued_i,
     input  logic     query_eligible_i,
     input  logic     query_busy_i,
@@ -77,8 +76,6 @@ module agl_snoop_decide
   // ==========================================================================
   // Decision
   // ==========================================================================
-  // A granted owner whose grant has not reached the ordering engine yet is
-  // cancelled here alone, because the engine still sees its tracker waiting.
   // An owner whose tracker retired in the previous cycle is not queried. A
   // failed retire there has queued a CANCEL, which the snoop replaces.
 
@@ -108,10 +105,6 @@ module agl_snoop_decide
           answer_now    = 1'b1;
           answer_status = SNP_RSP_CANCELLED;
         end
-      end else if (owner_grant_pending_i) begin
-        requeue_o     = 1'b1;
-        answer_now    = 1'b1;
-        answer_status = SNP_RSP_CANCELLED;
       end else if (owner_cancel_queued_i) begin
         replace_o     = 1'b1;
         answer_now    = 1'b1;

@@ -55,6 +55,7 @@ module agl_snoop_hazard
     output wr_trk_t    fail_trk_o,
     output logic       snp_query_valid_o,
     output wr_trk_t    snp_query_trk_o,
+    output logic       snp_query_grant_o,
     input  logic       snp_query_eligible_i,
     input  logic       snp_query_busy_i,
     output logic       snp_force_o,
@@ -180,7 +181,6 @@ module agl_snoop_hazard
   rec_state_e                      s2_state;
   logic                            s2_owner;
   logic                            owner_granted;
-  logic                            owner_grant_pending;
   logic                            owner_cancel_queued;
   logic                            snp_requeue;
   logic                            snp_replace;
@@ -225,7 +225,8 @@ module agl_snoop_hazard
   line_addr_t                      wreq_addr;
   rec_vec_t                        grant_sent;
   logic                            snoop_grant;
-  logic                            grant_now;
+  logic                            snoop_gdata;
+  logic                            query_grant;
   logic                            s2_retire;
 
   // Timeouts
@@ -452,18 +453,18 @@ module agl_snoop_hazard
   assign s2_state = state_q[s2_rec_q];
   assign s2_owner = s2_valid_q && s2_hit_q;
 
-  // A grant not yet delivered goes to the ordering engine in the decision
+  // A grant not yet delivered reaches the ordering engine in the decision
   // cycle, so the engine judges the query with the grant in hand and a drop
-  // cancels it there. Only when a GRANT_DATA takes the port is the grant
-  // cancelled here alone, which is safe because such a grant never carries
-  // a merge.
+  // cancels it there. A GRANT_DATA due on the grant port in this cycle goes
+  // there, and every other grant goes with the query. The head therefore
+  // keeps a grant that is still queued behind GRANT_DATA.
   assign s2_retire_now = retire_valid_i && (rec_sel(retire_i.rec) == s2_rec_q);
   assign s2_retire = s2_retire_now || (retire_valid_q && (retire_rec == s2_rec_q));
   assign snoop_grant = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] && !s2_retire;
+  assign query_grant = snoop_grant && !snoop_gdata;
+  assign snp_query_grant_o = query_grant;
   assign owner_granted = s2_owner && (s2_state == REC_GRANTED) && !owner_retired &&
-      (!gpend_q[s2_rec_q] || grant_now || s2_retire_now);
-  assign owner_grant_pending = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] &&
-      !grant_now && !s2_retire;
+      (!gpend_q[s2_rec_q] || snoop_grant || s2_retire_now);
   assign owner_cancel_queued = s2_owner && (s2_state == REC_CANCEL_QUEUED);
 
   agl_snoop_decide #(
@@ -477,7 +478,6 @@ module agl_snoop_hazard
       .owner_granted_i      (owner_granted),
       .owner_retired_i      (s2_owner && (s2_state == REC_GRANTED) && owner_retired),
       .owner_retire_failed_i(retire_q.failed),
-      .owner_grant_pending_i(owner_grant_pending),
       .owner_cancel_queued_i(owner_cancel_queued),
       .query_eligible_i     (snp_query_eligible_i),
       .query_busy_i         (snp_query_busy_i),
@@ -710,9 +710,10 @@ module agl_snoop_hazard
       .rspa_rec_i      (rspa_rec),
       .gdata_grant_i   (gdata_event),
       .gdata_rec_i     (dati_rec),
-      .snoop_grant_i   (snoop_grant),
+      .snoop_valid_i   (s2_owner),
       .snoop_rec_i     (s2_rec_q),
-      .snoop_sent_o    (grant_now),
+      .snoop_grant_i   (query_grant),
+      .snoop_gdata_o   (snoop_gdata),
       .grant_sent_o    (grant_sent),
       .grant_valid_o   (grant_valid_o),
       .grant_o         (grant_o)
@@ -810,7 +811,8 @@ module agl_snoop_hazard
   `AGL_ASSERT(a_one_tail, line_decide |-> $onehot0(cam_hit_vec))
 
   `AGL_ASSERT(a_query_for_grant, owner_granted |-> snp_query_valid_o)
-  `AGL_ASSERT(a_cancel_without_merge, owner_grant_pending |-> !merging_q[s2_rec_q])
+  `AGL_ASSERT(a_query_grant_queried, snp_query_grant_o |-> snp_query_valid_o)
+  `AGL_ASSERT(a_query_grant_plain, snp_query_grant_o |-> !merging_q[s2_rec_q])
   `AGL_ASSERT(a_snp_count, snp_count_q <= SNP_COUNT_BITS'(SNP_SLOTS))
 
   `AGL_COVER(c_chain_wait, line_decide && cam_hit)

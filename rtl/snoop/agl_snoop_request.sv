@@ -44,15 +44,16 @@ module agl_snoop_request
     output wreq_t wreq_o,
 
     // Grant arrivals and the snoop decision
-    input logic                rspa_grant_i,
-    input logic [REC_BITS-1:0] rspa_rec_i,
-    input logic                gdata_grant_i,
-    input logic [REC_BITS-1:0] gdata_rec_i,
-    input logic                snoop_grant_i,
-    input logic [REC_BITS-1:0] snoop_rec_i,
+    input  logic                rspa_grant_i,
+    input  logic [REC_BITS-1:0] rspa_rec_i,
+    input  logic                gdata_grant_i,
+    input  logic [REC_BITS-1:0] gdata_rec_i,
+    input  logic                snoop_valid_i,
+    input  logic [REC_BITS-1:0] snoop_rec_i,
+    input  logic                snoop_grant_i,
+    output logic                snoop_gdata_o,
 
     // Grant delivery
-    output logic                          snoop_sent_o,
     output logic       [LINE_RECORDS-1:0] grant_sent_o,
     output logic                          grant_valid_o,
     output trk_grant_t                    grant_o
@@ -209,13 +210,16 @@ module agl_snoop_request
   // ==========================================================================
   // Grant delivery
   // ==========================================================================
-  // One grant reaches the ordering engine per cycle, always from a register.
-  // GRANT_DATA goes first, in the cycle after it arrived, because its merge
-  // done follows one cycle later and must never reach the ordering engine
-  // ahead of the grant. A grant that a snoop decision meets this cycle goes
-  // next, so the ordering engine judges it with the grant in hand. A GRANT
-  // that lost the port joins the backlog, which is picked round robin one
-  // cycle ahead.
+  // One grant reaches the ordering engine per cycle on the grant port, always
+  // from a register. GRANT_DATA goes first, in the cycle after it arrived,
+  // because its merge done follows one cycle later and must never reach the
+  // ordering engine ahead of the grant. A GRANT that lost the port joins the
+  // backlog, which is picked round robin one cycle ahead.
+  //
+  // A GRANT still waiting when a snoop decision meets its record travels
+  // with the snoop query instead, so the ordering engine judges the query
+  // with the grant in hand even while GRANT_DATA holds the port. The port
+  // skips that record in the decision cycle to avoid a second delivery.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,9 +252,15 @@ module agl_snoop_request
         (retire_valid_i && (retire_rec_i == rec)) || (grant_hold_i && (grant_hold_rec_i == rec));
   endfunction
 
-  assign gdata_ready   = gdata_valid_q && gpend_i[gdata_rec_q] && !blocked(gdata_rec_q);
-  assign rspa_ready    = rspa_valid_q && gpend_i[rspa_rec_q] && !blocked(rspa_rec_q);
-  assign backlog_ready = backlog_valid_q && gpend_i[backlog_rec_q] && !blocked(backlog_rec_q);
+  function automatic logic snooped(rec_sel_t rec);
+    return snoop_valid_i && (snoop_rec_i == rec);
+  endfunction
+
+  assign gdata_ready = gdata_valid_q && gpend_i[gdata_rec_q] && !blocked(gdata_rec_q);
+  assign rspa_ready = rspa_valid_q && gpend_i[rspa_rec_q] && !blocked(rspa_rec_q) &&
+      !snooped(rspa_rec_q);
+  assign backlog_ready = backlog_valid_q && gpend_i[backlog_rec_q] && !blocked(backlog_rec_q) &&
+      !snooped(backlog_rec_q);
 
   // Each source reads its own tracker, and the priority select comes last
   always_comb begin
@@ -258,9 +268,6 @@ module agl_snoop_request
     if (gdata_ready) begin
       send_rec   = gdata_rec_q;
       send_grant = '{trk: trk_i[gdata_rec_q], merging: merging_i[gdata_rec_q]};
-    end else if (snoop_grant_i) begin
-      send_rec   = snoop_rec_i;
-      send_grant = '{trk: trk_i[snoop_rec_i], merging: merging_i[snoop_rec_i]};
     end else if (rspa_ready) begin
       send_rec   = rspa_rec_q;
       send_grant = '{trk: trk_i[rspa_rec_q], merging: merging_i[rspa_rec_q]};
@@ -292,15 +299,15 @@ module agl_snoop_request
       .gnt_valid_o(backlog_pick)
   );
 
-  assign snoop_sent_o = snoop_grant_i && (!gdata_ready || (gdata_rec_q == snoop_rec_i));
+  assign snoop_gdata_o = gdata_ready && snooped(gdata_rec_q);
   assign grant_sent_o = rec_onehot(
       gdata_ready, gdata_rec_q
   ) | rec_onehot(
-      !gdata_ready && snoop_grant_i, snoop_rec_i
+      !gdata_ready && rspa_ready, rspa_rec_q
   ) | rec_onehot(
-      !gdata_ready && !snoop_grant_i && rspa_ready, rspa_rec_q
+      !gdata_ready && !rspa_ready && backlog_ready, backlog_rec_q
   ) | rec_onehot(
-      !gdata_ready && !snoop_grant_i && !rspa_ready && backlog_ready, backlog_rec_q
+      snoop_grant_i, snoop_rec_i
   );
 
   assign grant_valid_o = send_valid;
@@ -322,8 +329,9 @@ module agl_snoop_request
       a_gdata_in_time,
       gdata_valid_q |-> (send_valid && (send_rec == gdata_rec_q)) || !gpend_i[gdata_rec_q] || blocked(
       gdata_rec_q))
-  `AGL_ASSERT(a_snoop_sent, snoop_sent_o |-> (send_valid && (send_rec == snoop_rec_i)))
   `AGL_ASSERT(a_grant_waiting, grant_valid_o |-> gpend_i[send_rec])
-  `AGL_ASSERT(a_snoop_grant_waiting, snoop_grant_i |-> gpend_i[snoop_rec_i])
+  `AGL_ASSERT(a_snoop_grant_waiting, snoop_grant_i |-> (snoop_valid_i && gpend_i[snoop_rec_i]))
+  `AGL_ASSERT(a_snoop_grant_once,
+              snoop_grant_i |-> !(send_valid && (send_rec == snoop_rec_i)) && !snoop_gdata_o)
 
 endmodule

@@ -187,6 +187,7 @@ module agl_iocb
   wr_retire_t   retire;
   logic         snp_query_valid;
   wr_trk_t      snp_query_trk;
+  logic         snp_query_grant;
   logic         snp_query_eligible;
   logic         snp_query_busy;
   logic         snp_force;
@@ -357,6 +358,7 @@ module agl_iocb
     .fail_trk_i          (fail_trk),
     .snp_query_valid_i   (snp_query_valid),
     .snp_query_trk_i     (snp_query_trk),
+    .snp_query_grant_i   (snp_query_grant),
     .snp_query_eligible_o(snp_query_eligible),
     .snp_query_busy_o    (snp_query_busy),
     .snp_force_i         (snp_force),
@@ -426,6 +428,7 @@ module agl_iocb
     .fail_trk_o          (fail_trk),
     .snp_query_valid_o   (snp_query_valid),
     .snp_query_trk_o     (snp_query_trk),
+    .snp_query_grant_o   (snp_query_grant),
     .snp_query_eligible_i(snp_query_eligible),
     .snp_query_busy_i    (snp_query_busy),
     .snp_force_o         (snp_force),
@@ -719,5 +722,37 @@ module agl_iocb
   end
 
   `AGL_ASSERT(a_line_has_pools, line_fire |-> !$isunknown(line.trk), clk_i, rst_n)
+
+  // ==========================================================================
+  // Head protection
+  // ==========================================================================
+  // A snoop decision on a record that holds its grant, whose tracker is the
+  // uncontained strict head of the ordering engine and has no merge in
+  // progress, forces the commit and never answers CANCELLED. The head is
+  // read from the ordering engine and the decision from the snoop unit by
+  // hierarchical reference, so neither unit needs a port for this check.
+
+`ifndef SYNTHESIS
+`ifndef AGL_NO_ASSERT
+  wr_trk_t head_trk;
+  logic    head_merging;
+  logic    head_snooped;
+  logic    head_cancelled;
+
+  assign head_trk = wr_trk_t'(u_order.head_idx);
+  assign head_merging = u_order.merging_q[u_order.head_idx] ||
+      (grant_valid && (grant.trk == head_trk) && grant.merging);
+  assign head_snooped = snp_query_valid && (snp_query_trk == head_trk) &&
+      u_snoop.s2_owner && (u_snoop.s2_state == agl_snoop_pkg::REC_GRANTED) &&
+      u_order.head_valid && u_order.head_strict && !u_order.head_contained &&
+      !u_order.failed_q[u_order.head_idx] && !head_merging;
+  assign head_cancelled = u_snoop.u_decide.answer_now &&
+      (u_snoop.u_decide.answer_status == SNP_RSP_CANCELLED);
+
+  `AGL_ASSERT(a_head_snoop_not_cancelled, head_snooped |-> !head_cancelled, clk_i, rst_n)
+  `AGL_ASSERT(a_head_snoop_forced, head_snooped |-> (snp_force || snp_query_busy), clk_i, rst_n)
+  `AGL_COVER(c_head_snoop_query_grant, head_snooped && snp_query_grant, clk_i, rst_n)
+`endif
+`endif
 
 endmodule
