@@ -61,6 +61,7 @@ module agl_snoop_decide
   logic         [    SLOTS-1:0] slot_empty;
   logic         [    SLOTS-1:0] slot_done;
   logic         [SLOT_BITS-1:0] alloc_idx;
+  logic         [    SLOTS-1:0] send_gnt;
   logic         [SLOT_BITS-1:0] send_idx;
   logic                         send_valid;
   logic                         rsp_load;
@@ -137,16 +138,20 @@ module agl_snoop_decide
     end
   end
 
-  always_comb begin
-    send_idx = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_done[s]) begin
-        send_idx = SLOT_BITS'(s);
-      end
-    end
-  end
-
-  assign send_valid = |slot_done;
+  // Done slots are sent round robin, so a done slot waits for at most the
+  // other slots. A fixed priority would let a stream of quick answers in low
+  // slots hold back a high slot without bound.
+  agl_rr_arb #(
+      .N(SLOTS)
+  ) u_send_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (slot_done),
+      .advance_i  (rsp_load),
+      .gnt_o      (send_gnt),
+      .gnt_idx_o  (send_idx),
+      .gnt_valid_o(send_valid)
+  );
   assign rsp_load   = send_valid && (!rsp_valid_q || rsp_ready_i);
 
   always_comb begin
@@ -240,6 +245,9 @@ module agl_snoop_decide
   `AGL_ASSERT(a_one_outcome, decide_valid_i |-> (park ^ answer_now))
   `AGL_ASSERT(a_force_drop_excl, !(force_o && drop_o))
   `AGL_ASSERT_HANDSHAKE(a_rsp, rsp_valid_o, rsp_ready_i, rsp_o)
+
+  logic unused_signals;
+  assign unused_signals = ^{send_gnt};
 
   // Slot ages skip forced commits, which wait on DAT.O credits that this unit
   // cannot see, and cycles in which RSP.S has no credit.

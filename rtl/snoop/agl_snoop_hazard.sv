@@ -82,7 +82,8 @@ module agl_snoop_hazard
 
   localparam int unsigned REC_BITS = $clog2(LINE_RECORDS);
   localparam int unsigned TRK_BITS = $clog2(WR_TRACKERS);
-  localparam int unsigned CAM_BANKS = 4;
+  // Sizes below 16 records, used by the proofs, keep the CAM in one bank
+  localparam int unsigned CAM_BANKS = (LINE_RECORDS >= 16) ? 4 : 1;
   localparam int unsigned SNP_SLOTS = 4;
   localparam int unsigned SNP_COUNT_BITS = $clog2(SNP_SLOTS + 1);
 

@@ -1,0 +1,447 @@
+// ============================================================================
+// agl_snoop_fv.sv : formal harness for the snoop and hazard unit
+// ============================================================================
+
+module agl_snoop_fv
+  import agl_pkg::*;
+  import agl_fabric_pkg::*;
+  import agl_csr_pkg::*;
+  import agl_snoop_pkg::*;
+#(
+    parameter int unsigned LINE_RECORDS = 4,
+    parameter int unsigned WR_TRACKERS  = 2,
+    parameter int unsigned LINES        = 4,
+    parameter int unsigned RETIRE_WAIT  = 4,
+    parameter int unsigned SNOOP_BOUND  = 13
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic     rec_pop_i,
+    input logic     line_valid_i,
+    input wr_line_t line_i,
+    input logic     wreq_ready_i,
+
+    input logic      rspa_valid_i,
+    input rspa_msg_t rspa_i,
+    input logic      rspc_valid_i,
+    input rspc_msg_t rspc_i,
+    input logic      dati_valid_i,
+    input dati_op_e  dati_op_i,
+    input fab_tag_t  dati_tag_i,
+    input logic      dati_poison_i,
+    input logic      reissue_valid_i,
+    input fab_tag_t  reissue_tag_i,
+    input logic      limit_valid_i,
+    input fab_tag_t  limit_tag_i,
+
+    input logic     snp_valid_i,
+    input snp_msg_t snp_i,
+    input logic     snp_rsp_ready_i,
+
+    input logic       snp_query_eligible_i,
+    input logic       snp_query_busy_i,
+    input logic       retire_valid_i,
+    input wr_retire_t retire_i,
+    input logic       timeout_tick_i
+);
+
+  localparam int unsigned REC_BITS = $clog2(LINE_RECORDS);
+  localparam int unsigned TRK_BITS = $clog2(WR_TRACKERS);
+  localparam int unsigned LINE_BITS = $clog2(LINES);
+  localparam int unsigned WAIT_BITS = $clog2(RETIRE_WAIT + 1);
+  localparam int unsigned AGE_BITS = $clog2(SNOOP_BOUND + 2);
+
+  typedef logic [REC_BITS-1:0] rec_sel_t;
+  typedef logic [TRK_BITS-1:0] trk_sel_t;
+  typedef logic [LINE_BITS-1:0] line_sel_t;
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  logic         rec_avail;
+  rec_idx_t     rec_idx;
+  logic         line_ready;
+  logic         wreq_valid;
+  wreq_t        wreq;
+  logic         snp_ready;
+  logic         snp_rsp_valid;
+  snp_rsp_msg_t snp_rsp;
+  logic         grant_valid;
+  trk_grant_t   grant;
+  logic         fail_valid;
+  wr_trk_t      fail_trk;
+  logic         query_valid;
+  wr_trk_t      query_trk;
+  logic         query_grant;
+  logic         snp_force;
+  logic         snp_drop;
+  wr_trk_t      gdata_trk;
+  logic         gdata_live;
+  logic         bdone_valid;
+  bdone_t       bdone;
+  logic         err_valid;
+  err_event_t   err;
+  logic         idle;
+
+  agl_snoop_hazard #(
+      .LINE_RECORDS(LINE_RECORDS),
+      .WR_TRACKERS (WR_TRACKERS),
+      .MERGE_EN    (1'b1)
+  ) u_snoop (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .rec_avail_o         (rec_avail),
+      .rec_idx_o           (rec_idx),
+      .rec_pop_i           (rec_pop_i),
+      .line_valid_i        (line_valid_i),
+      .line_ready_o        (line_ready),
+      .line_i              (line_i),
+      .wreq_valid_o        (wreq_valid),
+      .wreq_ready_i        (wreq_ready_i),
+      .wreq_o              (wreq),
+      .rspa_valid_i        (rspa_valid_i),
+      .rspa_i              (rspa_i),
+      .rspc_valid_i        (rspc_valid_i),
+      .rspc_i              (rspc_i),
+      .dati_valid_i        (dati_valid_i),
+      .dati_op_i           (dati_op_i),
+      .dati_tag_i          (dati_tag_i),
+      .dati_poison_i       (dati_poison_i),
+      .reissue_valid_i     (reissue_valid_i),
+      .reissue_tag_i       (reissue_tag_i),
+      .limit_valid_i       (limit_valid_i),
+      .limit_tag_i         (limit_tag_i),
+      .snp_valid_i         (snp_valid_i),
+      .snp_ready_o         (snp_ready),
+      .snp_i               (snp_i),
+      .snp_rsp_valid_o     (snp_rsp_valid),
+      .snp_rsp_ready_i     (snp_rsp_ready_i),
+      .snp_rsp_o           (snp_rsp),
+      .grant_valid_o       (grant_valid),
+      .grant_o             (grant),
+      .fail_valid_o        (fail_valid),
+      .fail_trk_o          (fail_trk),
+      .snp_query_valid_o   (query_valid),
+      .snp_query_trk_o     (query_trk),
+      .snp_query_grant_o   (query_grant),
+      .snp_query_eligible_i(snp_query_eligible_i),
+      .snp_query_busy_i    (snp_query_busy_i),
+      .snp_force_o         (snp_force),
+      .snp_drop_o          (snp_drop),
+      .retire_valid_i      (retire_valid_i),
+      .retire_i            (retire_i),
+      .gdata_trk_o         (gdata_trk),
+      .gdata_live_o        (gdata_live),
+      .bdone_valid_o       (bdone_valid),
+      .bdone_o             (bdone),
+      .timeout_tick_i      (timeout_tick_i),
+      .err_valid_o         (err_valid),
+      .err_o               (err),
+      .idle_o              (idle)
+  );
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  // Reset is held in the first cycle and never again.
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  // ==========================================================================
+  // Shadow of the front end and the ordering engine
+  // ==========================================================================
+  // Records handed out and not yet filled, the line address of every record,
+  // and per tracker its line, grant and failure as the ordering engine would
+  // hold them.
+
+  logic                    line_fire;
+  logic                    snp_fire;
+  rec_sel_t                line_rec;
+  trk_sel_t                line_trk;
+  trk_sel_t                grant_trk;
+  trk_sel_t                query_idx;
+  trk_sel_t                fail_idx;
+  trk_sel_t                retire_trk;
+
+  logic [LINE_RECORDS-1:0] popped_q;
+  line_addr_t              rec_addr_q  [LINE_RECORDS];
+  logic [ WR_TRACKERS-1:0] entered_q;
+  logic [ WR_TRACKERS-1:0] empty_q;
+  logic [ WR_TRACKERS-1:0] granted_q;
+  logic [ WR_TRACKERS-1:0] failed_q;
+  rec_sel_t                trk_rec_q   [ WR_TRACKERS];
+
+  assign line_fire  = line_valid_i && line_ready;
+  assign snp_fire   = snp_valid_i && snp_ready;
+  assign line_rec   = line_i.rec[REC_BITS-1:0];
+  assign line_trk   = line_i.trk[TRK_BITS-1:0];
+  assign grant_trk  = grant.trk[TRK_BITS-1:0];
+  assign query_idx  = query_trk[TRK_BITS-1:0];
+  assign fail_idx   = fail_trk[TRK_BITS-1:0];
+  assign retire_trk = retire_i.trk[TRK_BITS-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (line_fire) begin
+      rec_addr_q[line_rec] <= line_i.addr;
+      trk_rec_q[line_trk]  <= line_rec;
+      empty_q[line_trk]    <= (line_i.mask == '0) || line_i.rejected;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      popped_q  <= '0;
+      entered_q <= '0;
+      granted_q <= '0;
+      failed_q  <= '0;
+    end else begin
+      if (rec_pop_i) begin
+        popped_q[rec_idx[REC_BITS-1:0]] <= 1'b1;
+      end
+      if (line_fire) begin
+        popped_q[line_rec]   <= 1'b0;
+        entered_q[line_trk]  <= 1'b1;
+        granted_q[line_trk]  <= 1'b0;
+        failed_q[line_trk]   <= 1'b0;
+      end
+      if (grant_valid) begin
+        granted_q[grant_trk] <= 1'b1;
+      end
+      if (query_valid && query_grant) begin
+        granted_q[query_idx] <= 1'b1;
+      end
+      if (query_valid && snp_drop) begin
+        granted_q[query_idx] <= 1'b0;
+      end
+      if (fail_valid) begin
+        failed_q[fail_idx] <= 1'b1;
+      end
+      if (retire_valid_i) begin
+        entered_q[retire_trk] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Snoop shadow
+  // ==========================================================================
+  // Each snoop carries its line number as its tag, so a response names its
+  // line. Ages count from the cycle the unit takes the snoop.
+
+  logic      [   LINES-1:0] snooped_q;
+  logic      [AGE_BITS-1:0] snoop_age_q[LINES];
+  line_sel_t                snp_line;
+  line_sel_t                rsp_line;
+  logic                     rsp_fire;
+
+  assign snp_line = snp_i.stag[LINE_BITS-1:0];
+  assign rsp_line = snp_rsp.stag[LINE_BITS-1:0];
+  assign rsp_fire = snp_rsp_valid && snp_rsp_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      snooped_q <= '0;
+      for (int unsigned l = 0; l < LINES; l++) begin
+        snoop_age_q[l] <= '0;
+      end
+    end else begin
+      for (int unsigned l = 0; l < LINES; l++) begin
+        if (snooped_q[l] && (snoop_age_q[l] != '1)) begin
+          snoop_age_q[l] <= snoop_age_q[l] + 1'b1;
+        end
+      end
+      if (rsp_fire) begin
+        snooped_q[rsp_line] <= 1'b0;
+      end
+      if (snp_fire) begin
+        snooped_q[snp_line]   <= 1'b1;
+        snoop_age_q[snp_line] <= '0;
+      end
+    end
+  end
+
+  // Retires owed to forced or busy snoop queries
+  logic [ WR_TRACKERS-1:0] owed_q;
+  logic [   WAIT_BITS-1:0] owed_age_q[WR_TRACKERS];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
+        owed_age_q[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
+        if (owed_q[t] && (owed_age_q[t] != '1)) begin
+          owed_age_q[t] <= owed_age_q[t] + 1'b1;
+        end
+      end
+      if (query_valid && (snp_force || snp_query_busy_i)) begin
+        owed_q[query_idx]     <= 1'b1;
+        owed_age_q[query_idx] <= '0;
+      end
+      if (retire_valid_i) begin
+        owed_q[retire_trk] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Environment assumptions
+  // ==========================================================================
+  // The front end fills only records it popped and trackers that are free.
+  // Fabric tags name records of this size. The ordering engine retires only
+  // entered trackers, commits only granted ones, forces only granted ones,
+  // and retires a forced or busy tracker within RETIRE_WAIT cycles, which
+  // holds while DAT.O has credits. RSP.S always has a credit. At most one
+  // snoop per line is outstanding, as the fabric peer promises.
+
+  function automatic logic write_tag_ok(fab_tag_t tag);
+    return tag_is_rd(tag) || (tag < fab_tag_t'(LINE_RECORDS));
+  endfunction
+
+  always_comb begin
+    if (!init_q) begin
+      // front end
+      if (rec_pop_i) begin
+        assume (rec_avail);
+      end
+      if (line_valid_i) begin
+        assume (line_i.rec < rec_idx_t'(LINE_RECORDS));
+        assume (popped_q[line_rec]);
+        assume (line_i.trk < wr_trk_t'(WR_TRACKERS));
+        assume (!entered_q[line_trk]);
+        assume (line_i.addr < line_addr_t'(LINES));
+      end
+
+      // fabric engine
+      if (rspa_valid_i) begin
+        assume (write_tag_ok(rspa_i.tag));
+      end
+      if (dati_valid_i) begin
+        assume (write_tag_ok(dati_tag_i));
+      end
+      if (rspc_valid_i) begin
+        assume (write_tag_ok(rspc_i.tag));
+      end
+      if (reissue_valid_i) begin
+        assume (write_tag_ok(reissue_tag_i));
+      end
+      if (limit_valid_i) begin
+        assume (write_tag_ok(limit_tag_i));
+      end
+      assume (snp_rsp_ready_i);
+
+      // snoops
+      if (snp_valid_i) begin
+        assume (snp_i.addr < line_addr_t'(LINES));
+        assume (snp_i.stag == snp_tag_t'(snp_i.addr));
+        assume (!snooped_q[snp_line]);
+      end
+
+      // ordering engine
+      if (retire_valid_i) begin
+        assume (retire_i.trk < wr_trk_t'(WR_TRACKERS));
+        assume (entered_q[retire_trk]);
+        assume (retire_i.rec == rec_idx_t'(trk_rec_q[retire_trk]));
+        if (retire_i.failed) begin
+          assume (retire_i.no_traffic);
+        end else if (retire_i.no_traffic) begin
+          assume (empty_q[retire_trk]);
+        end else begin
+          assume (granted_q[retire_trk] && !failed_q[retire_trk]);
+        end
+      end
+      if (query_valid) begin
+        assume (!(snp_query_eligible_i && snp_query_busy_i));
+        if (snp_query_eligible_i) begin
+          assume (entered_q[query_idx] && !failed_q[query_idx]);
+          assume (granted_q[query_idx] || query_grant ||
+                  (grant_valid && (grant_trk == query_idx) && !grant.merging));
+        end
+        if (snp_query_busy_i) begin
+          assume (entered_q[query_idx]);
+        end
+      end
+      for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
+        if (owed_q[t]) begin
+          assume (owed_age_q[t] < WAIT_BITS'(RETIRE_WAIT));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // One live grant per line: no two records of one line are requesting,
+  // retried, granted, or committed without their COMP at the same time
+  logic [LINE_RECORDS-1:0] live_grant;
+
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      case (u_snoop.state_q[r])
+        REC_REQUEST, REC_RETRIED, REC_GRANTED, REC_COMMITTED, REC_CANCEL_QUEUED, REC_CANCEL_SENT:
+        live_grant[r] = 1'b1;
+        default: live_grant[r] = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      for (int unsigned i = 0; i < LINE_RECORDS; i++) begin
+        for (int unsigned j = i + 1; j < LINE_RECORDS; j++) begin
+          assert (!(live_grant[i] && live_grant[j] && (rec_addr_q[i] == rec_addr_q[j])));
+        end
+      end
+    end
+  end
+
+  // Snoop answer bound, from the cycle the unit takes the snoop to the cycle
+  // its SNP_RSP is valid at the unit output
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      for (int unsigned l = 0; l < LINES; l++) begin
+        assert (!snooped_q[l] || (snoop_age_q[l] < AGE_BITS'(SNOOP_BOUND)));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // They show that the assumptions leave the interesting traffic reachable.
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      cover (snp_force);
+      cover (snp_drop);
+      cover (query_valid && query_grant && snp_force);
+      cover (rsp_fire && (snp_rsp.status == SNP_RSP_CANCELLED));
+      cover (wreq_valid && wreq_ready_i && (wreq.kind == WREQ_CANCEL));
+      cover (u_snoop.u_table.link_wake);
+      cover (snooped_q[0] && (snoop_age_q[0] == AGE_BITS'(SNOOP_BOUND - 1)));
+    end
+  end
+
+  logic unused_signals;
+  assign unused_signals = ^{wreq.rec, wreq.addr, wreq.age, wreq.credited, gdata_trk, gdata_live,
+                            bdone_valid, bdone, err_valid, err, idle};
+
+endmodule
