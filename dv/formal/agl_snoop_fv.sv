@@ -17,33 +17,41 @@ module agl_snoop_fv
     input logic clk_i,
     input logic rst_ni,
 
-    input logic     rec_pop_i,
-    input logic     line_valid_i,
-    input wr_line_t line_i,
-    input logic     wreq_ready_i,
+    input logic                         rec_pop_i,
+    input logic                         line_valid_i,
+    input logic [$clog2(WR_TRACKERS)-1:0] line_trk_i,
+    input logic [$clog2(LINE_RECORDS)-1:0] line_rec_i,
+    input logic [$clog2(LINES)-1:0]       line_addr_i,
+    input logic [1:0]                     line_mask_i,
+    input logic                           line_rejected_i,
+    input logic                           wreq_ready_i,
 
-    input logic      rspa_valid_i,
-    input rspa_msg_t rspa_i,
-    input logic      rspc_valid_i,
-    input rspc_msg_t rspc_i,
-    input logic      dati_valid_i,
-    input dati_op_e  dati_op_i,
-    input fab_tag_t  dati_tag_i,
-    input logic      dati_poison_i,
-    input logic      reissue_valid_i,
-    input fab_tag_t  reissue_tag_i,
-    input logic      limit_valid_i,
-    input fab_tag_t  limit_tag_i,
+    input logic                            rspa_valid_i,
+    input rspa_op_e                        rspa_op_i,
+    input logic [$clog2(LINE_RECORDS)-1:0] rspa_rec_i,
+    input logic                            rspc_valid_i,
+    input comp_status_e                    rspc_status_i,
+    input logic [$clog2(LINE_RECORDS)-1:0] rspc_rec_i,
+    input logic                            dati_valid_i,
+    input dati_op_e                        dati_op_i,
+    input logic [$clog2(LINE_RECORDS)-1:0] dati_rec_i,
+    input logic                            dati_poison_i,
+    input logic                            reissue_valid_i,
+    input logic [$clog2(LINE_RECORDS)-1:0] reissue_rec_i,
+    input logic                            limit_valid_i,
+    input logic [$clog2(LINE_RECORDS)-1:0] limit_rec_i,
 
-    input logic     snp_valid_i,
-    input snp_msg_t snp_i,
-    input logic     snp_rsp_ready_i,
+    input logic                     snp_valid_i,
+    input logic [$clog2(LINES)-1:0] snp_line_i,
 
-    input logic       snp_query_eligible_i,
-    input logic       snp_query_busy_i,
-    input logic       retire_valid_i,
-    input wr_retire_t retire_i,
-    input logic       timeout_tick_i
+    input logic                             snp_query_eligible_i,
+    input logic                             snp_query_busy_i,
+    input logic                             retire_valid_i,
+    input logic [$clog2(WR_TRACKERS)-1:0]   retire_trk_i,
+    input logic                             retire_forced_i,
+    input logic                             retire_no_traffic_i,
+    input logic                             retire_failed_i,
+    input logic                             timeout_tick_i
 );
 
   localparam int unsigned REC_BITS = $clog2(LINE_RECORDS);
@@ -55,6 +63,39 @@ module agl_snoop_fv
   typedef logic [REC_BITS-1:0] rec_sel_t;
   typedef logic [TRK_BITS-1:0] trk_sel_t;
   typedef logic [LINE_BITS-1:0] line_sel_t;
+
+  // ==========================================================================
+  // Unit inputs
+  // ==========================================================================
+  // Fields that the unit only stores and passes on are tied to zero, and
+  // tags, indices and addresses are as narrow as the sizes allow. Read tags
+  // are left out, because the unit ignores them.
+
+  wr_line_t     line;
+  rspa_msg_t    rspa;
+  rspc_msg_t    rspc;
+  snp_msg_t     snp;
+  wr_retire_t   retire;
+  logic         snp_rsp_ready;
+
+  always_comb begin
+    line          = '0;
+    line.trk      = wr_trk_t'(line_trk_i);
+    line.rec      = rec_idx_t'(line_rec_i);
+    line.addr     = line_addr_t'(line_addr_i);
+    line.mask     = (line_mask_i == 2'd0) ? '0 : ((line_mask_i == 2'd1) ? '1 : line_mask_t'(1));
+    line.strict   = 1'b1;
+    line.last     = 1'b1;
+    line.rejected = line_rejected_i;
+    rspa.op       = rspa_op_i;
+    rspa.tag      = tag_of_rec(rec_idx_t'(rspa_rec_i));
+    rspc.status   = rspc_status_i;
+    rspc.tag      = tag_of_rec(rec_idx_t'(rspc_rec_i));
+    snp.stag      = snp_tag_t'(snp_line_i);
+    snp.addr      = line_addr_t'(snp_line_i);
+  end
+
+  assign snp_rsp_ready = 1'b1;
 
   // ==========================================================================
   // Unit under proof
@@ -97,27 +138,27 @@ module agl_snoop_fv
       .rec_pop_i           (rec_pop_i),
       .line_valid_i        (line_valid_i),
       .line_ready_o        (line_ready),
-      .line_i              (line_i),
+      .line_i              (line),
       .wreq_valid_o        (wreq_valid),
       .wreq_ready_i        (wreq_ready_i),
       .wreq_o              (wreq),
       .rspa_valid_i        (rspa_valid_i),
-      .rspa_i              (rspa_i),
+      .rspa_i              (rspa),
       .rspc_valid_i        (rspc_valid_i),
-      .rspc_i              (rspc_i),
+      .rspc_i              (rspc),
       .dati_valid_i        (dati_valid_i),
       .dati_op_i           (dati_op_i),
-      .dati_tag_i          (dati_tag_i),
+      .dati_tag_i          (tag_of_rec(rec_idx_t'(dati_rec_i))),
       .dati_poison_i       (dati_poison_i),
       .reissue_valid_i     (reissue_valid_i),
-      .reissue_tag_i       (reissue_tag_i),
+      .reissue_tag_i       (tag_of_rec(rec_idx_t'(reissue_rec_i))),
       .limit_valid_i       (limit_valid_i),
-      .limit_tag_i         (limit_tag_i),
+      .limit_tag_i         (tag_of_rec(rec_idx_t'(limit_rec_i))),
       .snp_valid_i         (snp_valid_i),
       .snp_ready_o         (snp_ready),
-      .snp_i               (snp_i),
+      .snp_i               (snp),
       .snp_rsp_valid_o     (snp_rsp_valid),
-      .snp_rsp_ready_i     (snp_rsp_ready_i),
+      .snp_rsp_ready_i     (snp_rsp_ready),
       .snp_rsp_o           (snp_rsp),
       .grant_valid_o       (grant_valid),
       .grant_o             (grant),
@@ -131,7 +172,7 @@ module agl_snoop_fv
       .snp_force_o         (snp_force),
       .snp_drop_o          (snp_drop),
       .retire_valid_i      (retire_valid_i),
-      .retire_i            (retire_i),
+      .retire_i            (retire),
       .gdata_trk_o         (gdata_trk),
       .gdata_live_o        (gdata_live),
       .bdone_valid_o       (bdone_valid),
@@ -178,7 +219,7 @@ module agl_snoop_fv
   trk_sel_t                retire_trk;
 
   logic [LINE_RECORDS-1:0] popped_q;
-  line_addr_t              rec_addr_q  [LINE_RECORDS];
+  line_sel_t               rec_addr_q  [LINE_RECORDS];
   logic [ WR_TRACKERS-1:0] entered_q;
   logic [ WR_TRACKERS-1:0] empty_q;
   logic [ WR_TRACKERS-1:0] granted_q;
@@ -187,18 +228,28 @@ module agl_snoop_fv
 
   assign line_fire  = line_valid_i && line_ready;
   assign snp_fire   = snp_valid_i && snp_ready;
-  assign line_rec   = line_i.rec[REC_BITS-1:0];
-  assign line_trk   = line_i.trk[TRK_BITS-1:0];
+  assign line_rec   = line_rec_i;
+  assign line_trk   = line_trk_i;
   assign grant_trk  = grant.trk[TRK_BITS-1:0];
   assign query_idx  = query_trk[TRK_BITS-1:0];
   assign fail_idx   = fail_trk[TRK_BITS-1:0];
-  assign retire_trk = retire_i.trk[TRK_BITS-1:0];
+  assign retire_trk = retire_trk_i;
+
+  // The retire names the record of its tracker's line, as the engine does
+  always_comb begin
+    retire            = '0;
+    retire.trk        = wr_trk_t'(retire_trk_i);
+    retire.rec        = rec_idx_t'(trk_rec_q[retire_trk_i]);
+    retire.forced     = retire_forced_i;
+    retire.no_traffic = retire_no_traffic_i;
+    retire.failed     = retire_failed_i;
+  end
 
   always_ff @(posedge clk_i) begin
     if (line_fire) begin
-      rec_addr_q[line_rec] <= line_i.addr;
+      rec_addr_q[line_rec] <= line_addr_i;
       trk_rec_q[line_trk]  <= line_rec;
-      empty_q[line_trk]    <= (line_i.mask == '0) || line_i.rejected;
+      empty_q[line_trk]    <= (line_mask_i == 2'd0) || line_rejected_i;
     end
   end
 
@@ -248,9 +299,9 @@ module agl_snoop_fv
   line_sel_t                rsp_line;
   logic                     rsp_fire;
 
-  assign snp_line = snp_i.stag[LINE_BITS-1:0];
+  assign snp_line = snp_line_i;
   assign rsp_line = snp_rsp.stag[LINE_BITS-1:0];
-  assign rsp_fire = snp_rsp_valid && snp_rsp_ready_i;
+  assign rsp_fire = snp_rsp_valid && snp_rsp_ready;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -308,11 +359,8 @@ module agl_snoop_fv
   // entered trackers, commits only granted ones, forces only granted ones,
   // and retires a forced or busy tracker within RETIRE_WAIT cycles, which
   // holds while DAT.O has credits. RSP.S always has a credit. At most one
-  // snoop per line is outstanding, as the fabric peer promises.
-
-  function automatic logic write_tag_ok(fab_tag_t tag);
-    return tag_is_rd(tag) || (tag < fab_tag_t'(LINE_RECORDS));
-  endfunction
+  // snoop per line is outstanding, as the fabric peer promises, and a snoop
+  // carries its line number as its tag.
 
   always_comb begin
     if (!init_q) begin
@@ -321,46 +369,21 @@ module agl_snoop_fv
         assume (rec_avail);
       end
       if (line_valid_i) begin
-        assume (line_i.rec < rec_idx_t'(LINE_RECORDS));
         assume (popped_q[line_rec]);
-        assume (line_i.trk < wr_trk_t'(WR_TRACKERS));
         assume (!entered_q[line_trk]);
-        assume (line_i.addr < line_addr_t'(LINES));
       end
-
-      // fabric engine
-      if (rspa_valid_i) begin
-        assume (write_tag_ok(rspa_i.tag));
-      end
-      if (dati_valid_i) begin
-        assume (write_tag_ok(dati_tag_i));
-      end
-      if (rspc_valid_i) begin
-        assume (write_tag_ok(rspc_i.tag));
-      end
-      if (reissue_valid_i) begin
-        assume (write_tag_ok(reissue_tag_i));
-      end
-      if (limit_valid_i) begin
-        assume (write_tag_ok(limit_tag_i));
-      end
-      assume (snp_rsp_ready_i);
 
       // snoops
       if (snp_valid_i) begin
-        assume (snp_i.addr < line_addr_t'(LINES));
-        assume (snp_i.stag == snp_tag_t'(snp_i.addr));
         assume (!snooped_q[snp_line]);
       end
 
       // ordering engine
       if (retire_valid_i) begin
-        assume (retire_i.trk < wr_trk_t'(WR_TRACKERS));
         assume (entered_q[retire_trk]);
-        assume (retire_i.rec == rec_idx_t'(trk_rec_q[retire_trk]));
-        if (retire_i.failed) begin
-          assume (retire_i.no_traffic);
-        end else if (retire_i.no_traffic) begin
+        if (retire_failed_i) begin
+          assume (retire_no_traffic_i);
+        end else if (retire_no_traffic_i) begin
           assume (empty_q[retire_trk]);
         end else begin
           assume (granted_q[retire_trk] && !failed_q[retire_trk]);
@@ -403,6 +426,7 @@ module agl_snoop_fv
     end
   end
 
+`ifndef AGL_FV_BOUND
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       for (int unsigned i = 0; i < LINE_RECORDS; i++) begin
@@ -412,9 +436,11 @@ module agl_snoop_fv
       end
     end
   end
+`endif
 
   // Snoop answer bound, from the cycle the unit takes the snoop to the cycle
   // its SNP_RSP is valid at the unit output
+`ifdef AGL_FV_BOUND
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       for (int unsigned l = 0; l < LINES; l++) begin
@@ -422,6 +448,7 @@ module agl_snoop_fv
       end
     end
   end
+`endif
 
   // ==========================================================================
   // Cover points

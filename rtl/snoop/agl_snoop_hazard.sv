@@ -811,6 +811,20 @@ module agl_snoop_hazard
   `AGL_ASSERT(a_one_owner, snoop_lookup |-> $onehot0(cam_hit_vec))
   `AGL_ASSERT(a_one_tail, line_decide |-> $onehot0(cam_hit_vec))
 
+  // One live grant per line: a grant request leaves only while no other
+  // record of its line is requesting, retried, granted, or committed
+  // without its COMP
+  rec_vec_t same_line_live;
+
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+      same_line_live[r] = (u_cam.addr_q[r] == wreq_addr) &&
+          (owner_vec[r] || (state_q[r] == REC_RETRIED));
+    end
+  end
+
+  `AGL_ASSERT(a_one_live_grant, (|request_sent) |-> ((same_line_live & ~request_sent) == '0))
+
   `AGL_ASSERT(a_query_for_grant, owner_granted |-> snp_query_valid_o)
   `AGL_ASSERT(a_query_grant_queried, snp_query_grant_o |-> snp_query_valid_o)
   `AGL_ASSERT(a_query_grant_plain, snp_query_grant_o |-> !merging_q[s2_rec_q])

@@ -54,7 +54,7 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbench, home node model, reference model and tests |
 | `dv/unit/` | unit testbenches of the ordering engine, read reorder buffer and snoop unit |
 | `dv/protocol/` | Murphi models of the fabric protocol and of the hazard pipeline |
-| `dv/formal/` | SymbiYosys proofs of the ordering engine |
+| `dv/formal/` | SymbiYosys proofs of the ordering engine and the snoop unit |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
 | `doc/` | specification and design review |
 | `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
@@ -72,7 +72,7 @@ Verilator 5.052, slang, Yosys and Python 3 with the packages in
 | `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets |
 | `make test` | unit and top-level tests, directed and random on fixed seeds, and the performance targets |
 | `make model` | rumur on the protocol models (outside CI) |
-| `make formal` | SymbiYosys proofs of a four-entry ordering engine (outside CI) |
+| `make formal` | SymbiYosys proofs of a four-entry ordering engine and a four-record snoop unit (outside CI) |
 | `make mutants` | runs the mutant table (outside CI) |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 (outside CI) |
 | `make synth-reduced` | the same at reduced sizes (outside CI) |
@@ -118,5 +118,4 @@ marked in the runners' known-issue lists.
 | two-bridge traces | `test_snoop_drops_queued_cancel` and `test_contained_retry_ends_record` need a second bridge and exist only as model traces. |
 | protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
 | one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
-| rare loss of head protection | when a plain `GRANT` and a `GRANT_DATA` arrive in the same cycle and a snoop meets the delayed `GRANT`, the snoop is answered `CANCELLED` even for the head. The protocol stays correct, at the cost of a re-request. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
