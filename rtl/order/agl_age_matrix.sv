@@ -111,12 +111,17 @@ module agl_age_matrix #(
   // Assertions
   // ==========================================================================
 
+`ifndef SYNTHESIS
+  logic several_req;
+
+  assign several_req = $countones(req_i) > 1;
+`endif
+
   `AGL_ASSERT(a_first_onehot, $onehot0(first_o))
   `AGL_ASSERT(a_second_onehot, $onehot0(second_o))
   `AGL_ASSERT(a_first_when_req, (|req_i) |-> (|first_o))
-  `AGL_ASSERT(a_second_when_two, ($countones(req_i) > 1) |-> (|second_o))
+  `AGL_ASSERT(a_second_when_two, several_req |-> (|second_o))
   `AGL_ASSERT(a_second_after_first, (|second_o) |-> (|first_o))
-  `AGL_ASSERT(a_insert_youngest, insert_i |=> !first_o[$past(insert_idx_i)] ||
-                                              ($countones(req_i) < 2))
+  `AGL_ASSERT(a_insert_youngest, insert_i |=> (!several_req || !first_o[$past(insert_idx_i)]))
 
 endmodule

@@ -339,11 +339,10 @@ module agl_wr_order
   // ==========================================================================
   // Age order
   // ==========================================================================
-  // The oldest and second-oldest uncommitted trackers are registered
-  // one-hot. They describe the set as it was one cycle ago, and the only
-  // tracker that has left it since is the one selected in that cycle
-  // (s2_onehot_q). Lines entered since are younger than both, so they never
-  // change the answer.
+  // The oldest and second-oldest uncommitted trackers are registered one-hot.
+  // They describe the set as it was one cycle ago, and the only tracker that
+  // has left it since is the one selected in that cycle (s2_onehot_q). Lines
+  // entered since are younger than both, so they never change the answer.
 
   trk_vec_t age_first;
   trk_vec_t age_second;
@@ -363,10 +362,9 @@ module agl_wr_order
   // --------------------------------------------------------------------------
   // Relaxed pick
   // --------------------------------------------------------------------------
-  // Relaxed lines have no order among themselves, so the relaxed candidate
-  // comes from a round robin over the ready relaxed lines and not from the
-  // age matrix. The pointer moves on every cycle, so the registered pick
-  // never repeats the line it offered in the cycle before while another is
+  // Relaxed lines have no order among themselves, so their candidate comes
+  // from a round robin instead of the age matrix. The pointer moves on every
+  // cycle, so the pick never repeats last cycle's line while another is
   // ready, and back-to-back relaxed commits need no second pick.
 
   trk_vec_t relaxed_next;
