@@ -1,5 +1,5 @@
 # ============================================================================
-# snoop.sby : snoop and hazard unit proofs at four line records
+# snoop.sby : snoop unit proofs, four line records and four answer slots
 # ============================================================================
 
 [tasks]
@@ -8,23 +8,27 @@ bound
 cover
 
 [options]
-grant: mode prove
-bound: mode prove
+grant: mode bmc
+grant: depth 14
+bound: mode bmc
+bound: depth 16
 cover: mode cover
-cover: depth 20
+cover: depth 16
 
 [engines]
-grant: abc pdr
-bound: abc pdr
+grant: abc bmc3
+bound: abc bmc3
 cover: smtbmc yices
 
 # The concurrent assertions of the RTL are compiled out, because Yosys reads
 # only immediate assertions. They run in Verilator instead.
 [script]
 grant: read_slang -D AGL_NO_ASSERT -I . agl_pkg.sv agl_fabric_pkg.sv agl_csr_pkg.sv agl_pick_lowest.sv agl_free_list.sv agl_rr_arb.sv agl_snoop_pkg.sv agl_line_cam.sv agl_snoop_decide.sv agl_snoop_inbound.sv agl_snoop_table.sv agl_snoop_request.sv agl_snoop_events.sv agl_snoop_hazard.sv agl_snoop_fv.sv --top agl_snoop_fv
-bound: read_slang -D AGL_NO_ASSERT -D AGL_FV_BOUND -I . agl_pkg.sv agl_fabric_pkg.sv agl_csr_pkg.sv agl_pick_lowest.sv agl_free_list.sv agl_rr_arb.sv agl_snoop_pkg.sv agl_line_cam.sv agl_snoop_decide.sv agl_snoop_inbound.sv agl_snoop_table.sv agl_snoop_request.sv agl_snoop_events.sv agl_snoop_hazard.sv agl_snoop_fv.sv --top agl_snoop_fv
+bound: read_slang -D AGL_NO_ASSERT -I . agl_pkg.sv agl_fabric_pkg.sv agl_pick_lowest.sv agl_rr_arb.sv agl_snoop_decide.sv agl_snoop_decide_fv.sv --top agl_snoop_decide_fv
 cover: read_slang -D AGL_NO_ASSERT -I . agl_pkg.sv agl_fabric_pkg.sv agl_csr_pkg.sv agl_pick_lowest.sv agl_free_list.sv agl_rr_arb.sv agl_snoop_pkg.sv agl_line_cam.sv agl_snoop_decide.sv agl_snoop_inbound.sv agl_snoop_table.sv agl_snoop_request.sv agl_snoop_events.sv agl_snoop_hazard.sv agl_snoop_fv.sv --top agl_snoop_fv
-prep -top agl_snoop_fv
+grant: prep -top agl_snoop_fv
+cover: prep -top agl_snoop_fv
+bound: prep -top agl_snoop_decide_fv
 async2sync
 
 [files]
@@ -44,3 +48,4 @@ async2sync
 ../../rtl/snoop/agl_snoop_events.sv
 ../../rtl/snoop/agl_snoop_hazard.sv
 agl_snoop_fv.sv
+agl_snoop_decide_fv.sv

@@ -249,6 +249,33 @@ module agl_snoop_decide
   logic unused_signals;
   assign unused_signals = ^{send_gnt};
 
+`ifndef SYNTHESIS
+`ifndef AGL_NO_ASSERT
+  // A done slot is sent within SLOTS cycles in which RSP.S has a credit
+  logic [SLOT_BITS:0] done_wait_q[SLOTS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        done_wait_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (!slot_done[s] || (rsp_load && (send_idx == SLOT_BITS'(s)))) begin
+          done_wait_q[s] <= '0;
+        end else if (!rsp_stall) begin
+          done_wait_q[s] <= done_wait_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_done_sent
+    `AGL_ASSERT(a_done_sent, done_wait_q[s] < (SLOT_BITS + 1)'(SLOTS))
+  end
+`endif
+`endif
+
   // Slot ages skip forced commits, which wait on DAT.O credits that this unit
   // cannot see, and cycles in which RSP.S has no credit.
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_bound
