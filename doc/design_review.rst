@@ -56,12 +56,12 @@ No. Failing case                                                                
 3. Architecture Changes
 =======================
 
-Later changes to the architecture were reviewed in the same way. The cases
-and their fixes are listed below.
+The changes below were made to the architecture after the reviews above.
+Each row gives the failing case that led to the change.
 
 === ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
 No. Failing case                                                                                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                                Covered by
 === ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
 21  The head's ``GRANT`` and a younger line's ``GRANT_DATA`` arrive in one cycle, and another ``GRANT_DATA`` follows in the next. ``GRANT_DATA`` holds the one grant port into the ordering engine, so a snoop that arrived with the head's ``GRANT`` is decided while that grant still waits, and is answered ``CANCELLED``. high     A grant still waiting when the snoop decision meets its record travels with the snoop query, and the ordering engine counts it as granted. The head is forced to commit and answers ``RELEASED``. Only the record's own ``GRANT_DATA`` still takes the grant port. test_head_grant_pair_snoop, unit test head_grant_pair_snoop, assertion a_head_snoop_not_cancelled
-22  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                               medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                          snoop bound proof of ``make formal``, assertion a_slot_bound
+22  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                               medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                          bounded answer proof of ``make formal``, assertion a_done_sent
 === ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================

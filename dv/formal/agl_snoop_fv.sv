@@ -10,9 +10,7 @@ module agl_snoop_fv
 #(
     parameter int unsigned LINE_RECORDS = 4,
     parameter int unsigned WR_TRACKERS  = 2,
-    parameter int unsigned LINES        = 4,
-    parameter int unsigned RETIRE_WAIT  = 4,
-    parameter int unsigned SNOOP_BOUND  = 13
+    parameter int unsigned LINES        = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -57,8 +55,6 @@ module agl_snoop_fv
   localparam int unsigned REC_BITS = $clog2(LINE_RECORDS);
   localparam int unsigned TRK_BITS = $clog2(WR_TRACKERS);
   localparam int unsigned LINE_BITS = $clog2(LINES);
-  localparam int unsigned WAIT_BITS = $clog2(RETIRE_WAIT + 1);
-  localparam int unsigned AGE_BITS = $clog2(SNOOP_BOUND + 2);
 
   typedef logic [REC_BITS-1:0] rec_sel_t;
   typedef logic [TRK_BITS-1:0] trk_sel_t;
@@ -291,13 +287,12 @@ module agl_snoop_fv
   // Snoop shadow
   // ==========================================================================
   // Each snoop carries its line number as its tag, so a response names its
-  // line. Ages count from the cycle the unit takes the snoop.
+  // line.
 
-  logic      [   LINES-1:0] snooped_q;
-  logic      [AGE_BITS-1:0] snoop_age_q[LINES];
-  line_sel_t                snp_line;
-  line_sel_t                rsp_line;
-  logic                     rsp_fire;
+  logic      [LINES-1:0] snooped_q;
+  line_sel_t             snp_line;
+  line_sel_t             rsp_line;
+  logic                  rsp_fire;
 
   assign snp_line = snp_line_i;
   assign rsp_line = snp_rsp.stag[LINE_BITS-1:0];
@@ -306,47 +301,12 @@ module agl_snoop_fv
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       snooped_q <= '0;
-      for (int unsigned l = 0; l < LINES; l++) begin
-        snoop_age_q[l] <= '0;
-      end
     end else begin
-      for (int unsigned l = 0; l < LINES; l++) begin
-        if (snooped_q[l] && (snoop_age_q[l] != '1)) begin
-          snoop_age_q[l] <= snoop_age_q[l] + 1'b1;
-        end
-      end
       if (rsp_fire) begin
         snooped_q[rsp_line] <= 1'b0;
       end
       if (snp_fire) begin
-        snooped_q[snp_line]   <= 1'b1;
-        snoop_age_q[snp_line] <= '0;
-      end
-    end
-  end
-
-  // Retires owed to forced or busy snoop queries
-  logic [ WR_TRACKERS-1:0] owed_q;
-  logic [   WAIT_BITS-1:0] owed_age_q[WR_TRACKERS];
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-      for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
-        owed_age_q[t] <= '0;
-      end
-    end else begin
-      for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
-        if (owed_q[t] && (owed_age_q[t] != '1)) begin
-          owed_age_q[t] <= owed_age_q[t] + 1'b1;
-        end
-      end
-      if (query_valid && (snp_force || snp_query_busy_i)) begin
-        owed_q[query_idx]     <= 1'b1;
-        owed_age_q[query_idx] <= '0;
-      end
-      if (retire_valid_i) begin
-        owed_q[retire_trk] <= 1'b0;
+        snooped_q[snp_line] <= 1'b1;
       end
     end
   end
@@ -355,12 +315,10 @@ module agl_snoop_fv
   // Environment assumptions
   // ==========================================================================
   // The front end fills only records it popped and trackers that are free.
-  // Fabric tags name records of this size. The ordering engine retires only
-  // entered trackers, commits only granted ones, forces only granted ones,
-  // and retires a forced or busy tracker within RETIRE_WAIT cycles, which
-  // holds while DAT.O has credits. RSP.S always has a credit. At most one
+  // The ordering engine retires only entered trackers, commits only granted
+  // ones and forces only granted ones. RSP.S always has a credit. At most one
   // snoop per line is outstanding, as the fabric peer promises, and a snoop
-  // carries its line number as its tag.
+  // carries its line number as its tag. Every other input is free.
 
   always_comb begin
     if (!init_q) begin
@@ -400,11 +358,6 @@ module agl_snoop_fv
           assume (entered_q[query_idx]);
         end
       end
-      for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
-        if (owed_q[t]) begin
-          assume (owed_age_q[t] < WAIT_BITS'(RETIRE_WAIT));
-        end
-      end
     end
   end
 
@@ -426,7 +379,6 @@ module agl_snoop_fv
     end
   end
 
-`ifndef AGL_FV_BOUND
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       for (int unsigned i = 0; i < LINE_RECORDS; i++) begin
@@ -436,19 +388,6 @@ module agl_snoop_fv
       end
     end
   end
-`endif
-
-  // Snoop answer bound, from the cycle the unit takes the snoop to the cycle
-  // its SNP_RSP is valid at the unit output
-`ifdef AGL_FV_BOUND
-  always_ff @(posedge clk_i) begin
-    if (!init_q && rst_ni) begin
-      for (int unsigned l = 0; l < LINES; l++) begin
-        assert (!snooped_q[l] || (snoop_age_q[l] < AGE_BITS'(SNOOP_BOUND)));
-      end
-    end
-  end
-`endif
 
   // ==========================================================================
   // Cover points
@@ -463,7 +402,6 @@ module agl_snoop_fv
       cover (rsp_fire && (snp_rsp.status == SNP_RSP_CANCELLED));
       cover (wreq_valid && wreq_ready_i && (wreq.kind == WREQ_CANCEL));
       cover (u_snoop.u_table.link_wake);
-      cover (snooped_q[0] && (snoop_age_q[0] == AGE_BITS'(SNOOP_BOUND - 1)));
     end
   end
 

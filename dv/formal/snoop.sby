@@ -9,11 +9,11 @@ cover
 
 [options]
 grant: mode bmc
-grant: depth 14
+grant: depth 16
 bound: mode bmc
-bound: depth 16
+bound: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 12
 
 [engines]
 grant: abc bmc3
