@@ -6,16 +6,16 @@ module agl_snoop_decide_fv
   import agl_pkg::*;
   import agl_fabric_pkg::*;
 #(
-    parameter int unsigned SLOTS       = 4,
-    parameter int unsigned TRACKERS    = 4,
-    parameter int unsigned RETIRE_WAIT = 4,
+    parameter int unsigned SLOTS        = 4,
+    parameter int unsigned TRACKERS     = 4,
+    parameter int unsigned RETIRE_WAIT  = 4,
     parameter int unsigned ANSWER_BOUND = 9
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic                        decide_valid_i,
-    input logic [$clog2(SLOTS)-1:0]    decide_tag_i,
+    input logic [   $clog2(SLOTS)-1:0] decide_tag_i,
     input logic [$clog2(TRACKERS)-1:0] decide_trk_i,
     input logic                        owner_granted_i,
     input logic                        owner_retired_i,
@@ -102,11 +102,11 @@ module agl_snoop_decide_fv
   // Shadow of open snoops and owed retires
   // ==========================================================================
 
-  tag_sel_t                    rsp_tag;
-  logic     [     SLOTS-1:0]   open_q;
-  logic     [  AGE_BITS-1:0]   age_q      [SLOTS];
-  logic     [  TRACKERS-1:0]   owed_q;
-  logic     [ WAIT_BITS-1:0]   owed_age_q [TRACKERS];
+  tag_sel_t                 rsp_tag;
+  logic     [    SLOTS-1:0] open_q;
+  logic     [ AGE_BITS-1:0] age_q     [   SLOTS];
+  logic     [ TRACKERS-1:0] owed_q;
+  logic     [WAIT_BITS-1:0] owed_age_q[TRACKERS];
 
   assign rsp_tag = rsp.stag[TAG_BITS-1:0];
 

@@ -15,41 +15,41 @@ module agl_snoop_fv
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                         rec_pop_i,
-    input logic                         line_valid_i,
-    input logic [$clog2(WR_TRACKERS)-1:0] line_trk_i,
+    input logic                            rec_pop_i,
+    input logic                            line_valid_i,
+    input logic [ $clog2(WR_TRACKERS)-1:0] line_trk_i,
     input logic [$clog2(LINE_RECORDS)-1:0] line_rec_i,
-    input logic [$clog2(LINES)-1:0]       line_addr_i,
-    input logic [1:0]                     line_mask_i,
-    input logic                           line_rejected_i,
-    input logic                           wreq_ready_i,
+    input logic [       $clog2(LINES)-1:0] line_addr_i,
+    input logic [                     1:0] line_mask_i,
+    input logic                            line_rejected_i,
+    input logic                            wreq_ready_i,
 
-    input logic                            rspa_valid_i,
-    input rspa_op_e                        rspa_op_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] rspa_rec_i,
-    input logic                            rspc_valid_i,
-    input comp_status_e                    rspc_status_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] rspc_rec_i,
-    input logic                            dati_valid_i,
-    input dati_op_e                        dati_op_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] dati_rec_i,
-    input logic                            dati_poison_i,
-    input logic                            reissue_valid_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] reissue_rec_i,
-    input logic                            limit_valid_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] limit_rec_i,
+    input logic                                    rspa_valid_i,
+    input rspa_op_e                                rspa_op_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] rspa_rec_i,
+    input logic                                    rspc_valid_i,
+    input comp_status_e                            rspc_status_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] rspc_rec_i,
+    input logic                                    dati_valid_i,
+    input dati_op_e                                dati_op_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] dati_rec_i,
+    input logic                                    dati_poison_i,
+    input logic                                    reissue_valid_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] reissue_rec_i,
+    input logic                                    limit_valid_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] limit_rec_i,
 
     input logic                     snp_valid_i,
     input logic [$clog2(LINES)-1:0] snp_line_i,
 
-    input logic                             snp_query_eligible_i,
-    input logic                             snp_query_busy_i,
-    input logic                             retire_valid_i,
-    input logic [$clog2(WR_TRACKERS)-1:0]   retire_trk_i,
-    input logic                             retire_forced_i,
-    input logic                             retire_no_traffic_i,
-    input logic                             retire_failed_i,
-    input logic                             timeout_tick_i
+    input logic                           snp_query_eligible_i,
+    input logic                           snp_query_busy_i,
+    input logic                           retire_valid_i,
+    input logic [$clog2(WR_TRACKERS)-1:0] retire_trk_i,
+    input logic                           retire_forced_i,
+    input logic                           retire_no_traffic_i,
+    input logic                           retire_failed_i,
+    input logic                           timeout_tick_i
 );
 
   localparam int unsigned REC_BITS = $clog2(LINE_RECORDS);
@@ -67,12 +67,12 @@ module agl_snoop_fv
   // tags, indices and addresses are as narrow as the sizes allow. Read tags
   // are left out, because the unit ignores them.
 
-  wr_line_t     line;
-  rspa_msg_t    rspa;
-  rspc_msg_t    rspc;
-  snp_msg_t     snp;
-  wr_retire_t   retire;
-  logic         snp_rsp_ready;
+  wr_line_t   line;
+  rspa_msg_t  rspa;
+  rspc_msg_t  rspc;
+  snp_msg_t   snp;
+  wr_retire_t retire;
+  logic       snp_rsp_ready;
 
   always_comb begin
     line          = '0;
@@ -205,22 +205,22 @@ module agl_snoop_fv
   // and per tracker its line, grant and failure as the ordering engine would
   // hold them.
 
-  logic                    line_fire;
-  logic                    snp_fire;
-  rec_sel_t                line_rec;
-  trk_sel_t                line_trk;
-  trk_sel_t                grant_trk;
-  trk_sel_t                query_idx;
-  trk_sel_t                fail_idx;
-  trk_sel_t                retire_trk;
+  logic                         line_fire;
+  logic                         snp_fire;
+  rec_sel_t                     line_rec;
+  trk_sel_t                     line_trk;
+  trk_sel_t                     grant_trk;
+  trk_sel_t                     query_idx;
+  trk_sel_t                     fail_idx;
+  trk_sel_t                     retire_trk;
 
-  logic [LINE_RECORDS-1:0] popped_q;
-  line_sel_t               rec_addr_q  [LINE_RECORDS];
-  logic [ WR_TRACKERS-1:0] entered_q;
-  logic [ WR_TRACKERS-1:0] empty_q;
-  logic [ WR_TRACKERS-1:0] granted_q;
-  logic [ WR_TRACKERS-1:0] failed_q;
-  rec_sel_t                trk_rec_q   [ WR_TRACKERS];
+  logic      [LINE_RECORDS-1:0] popped_q;
+  line_sel_t                    rec_addr_q [LINE_RECORDS];
+  logic      [ WR_TRACKERS-1:0] entered_q;
+  logic      [ WR_TRACKERS-1:0] empty_q;
+  logic      [ WR_TRACKERS-1:0] granted_q;
+  logic      [ WR_TRACKERS-1:0] failed_q;
+  rec_sel_t                     trk_rec_q  [ WR_TRACKERS];
 
   assign line_fire  = line_valid_i && line_ready;
   assign snp_fire   = snp_valid_i && snp_ready;
@@ -260,10 +260,10 @@ module agl_snoop_fv
         popped_q[rec_idx[REC_BITS-1:0]] <= 1'b1;
       end
       if (line_fire) begin
-        popped_q[line_rec]   <= 1'b0;
-        entered_q[line_trk]  <= 1'b1;
-        granted_q[line_trk]  <= 1'b0;
-        failed_q[line_trk]   <= 1'b0;
+        popped_q[line_rec]  <= 1'b0;
+        entered_q[line_trk] <= 1'b1;
+        granted_q[line_trk] <= 1'b0;
+        failed_q[line_trk]  <= 1'b0;
       end
       if (grant_valid) begin
         granted_q[grant_trk] <= 1'b1;

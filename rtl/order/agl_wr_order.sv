@@ -965,8 +965,9 @@ module agl_wr_order
   `AGL_ASSERT(a_grant_waiting, grant_valid_i |-> (state_q[grant_idx] == TRK_WAIT))
   `AGL_ASSERT(a_query_grant_waiting,
               (snp_query_valid_i && snp_query_grant_i) |-> (state_q[query_idx] == TRK_WAIT))
-  `AGL_ASSERT(a_query_grant_alone,
-              (snp_query_valid_i && snp_query_grant_i) |-> !(grant_valid_i && (grant_idx == query_idx)))
+  `AGL_ASSERT(
+      a_query_grant_alone,
+      (snp_query_valid_i && snp_query_grant_i) |-> !(grant_valid_i && (grant_idx == query_idx)))
   `AGL_ASSERT(a_merge_done_expected,
               merge_done_valid_i |-> (merging_q[merge_idx] || merge_owed_q[merge_idx]))
   `AGL_ASSERT(a_merging_granted, (merging_q & ~granted) == '0)

@@ -152,7 +152,8 @@ module agl_snoop_decide
       .gnt_idx_o  (send_idx),
       .gnt_valid_o(send_valid)
   );
-  assign rsp_load   = send_valid && (!rsp_valid_q || rsp_ready_i);
+
+  assign rsp_load = send_valid && (!rsp_valid_q || rsp_ready_i);
 
   always_comb begin
     retire_absorb_o = 1'b0;

@@ -257,10 +257,16 @@ module agl_snoop_request
   endfunction
 
   assign gdata_ready = gdata_valid_q && gpend_i[gdata_rec_q] && !blocked(gdata_rec_q);
-  assign rspa_ready = rspa_valid_q && gpend_i[rspa_rec_q] && !blocked(rspa_rec_q) &&
-      !snooped(rspa_rec_q);
-  assign backlog_ready = backlog_valid_q && gpend_i[backlog_rec_q] && !blocked(backlog_rec_q) &&
-      !snooped(backlog_rec_q);
+  assign rspa_ready = rspa_valid_q && gpend_i[rspa_rec_q] && !blocked(
+      rspa_rec_q
+  ) && !snooped(
+      rspa_rec_q
+  );
+  assign backlog_ready = backlog_valid_q && gpend_i[backlog_rec_q] && !blocked(
+      backlog_rec_q
+  ) && !snooped(
+      backlog_rec_q
+  );
 
   // Each source reads its own tracker, and the priority select comes last
   always_comb begin
