@@ -11,7 +11,7 @@ cover
 grant: mode bmc
 grant: depth 16
 bound: mode bmc
-bound: depth 12
+bound: depth 13
 cover: mode cover
 cover: depth 12
 
