@@ -118,4 +118,7 @@ marked in the runners' known-issue lists.
 | two-bridge traces | `test_snoop_drops_queued_cancel` and `test_contained_retry_ends_record` need a second bridge and exist only as model traces. |
 | protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
 | one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
+| snoop proofs bounded | one live grant per line is proved on a four-record snoop unit only to depth 16, and the snoop answer bound only to depth 13 on the decision stage alone (the two lookup cycles ahead of it have no stall and are not part of the proof). Unbounded runs with abc pdr did not finish in about 20 minutes (one grant per line) and 10 minutes (answer bound). |
+| head answered `CANCELLED` while merging | a strict head whose `GRANT_DATA` merge is still in progress (two cycles) is not eligible in the ordering engine, so a snoop in that window is answered `CANCELLED`. The head-protection assertion leaves that window out. |
+| grant carried by the snoop query | the ordering engine's own proof and unit bench tie the new query-grant input to zero, so only the snoop unit bench and the top-level tests drive it. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
