@@ -12,4 +12,4 @@ out=$(cd "$out" && pwd)
 
 cd "$root/dv/formal"
 sby -f order.sby --prefix "$out/order"
-sby -j 2 -f snoop.sby --prefix "$out/snoop"
+sby --sequential -f snoop.sby --prefix "$out/snoop"
