@@ -55,24 +55,21 @@ No. Failing case                                                                
 3. Architecture Changes
 =======================
 
-The changes below were made after both reviews. Each row gives the case that
-led to the change, and the runs that show the strict stream unchanged. The
-cell counts come from ``make age-area``, a generic Yosys mapping of the age
-matrix alone at 128 entries, run on the revision before and after the change.
-
-=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
 No. Case                                                                                                                                                                                                              Severity Fix or decision                                                                                                                                                                                                                                                             Covered by
 === ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
-21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells. decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells. make formal, dv/unit order tests, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (reduced sizes), test_write_throughput (make test), make age-area
+23  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells. decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells. make formal, dv/unit order tests, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (reduced sizes), test_write_throughput (make test), make age-area
 === ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
 
 The changes to the snoop unit are listed below.
+=======
+The changes below were made to the architecture after the reviews above.
+Each row gives the failing case that led to the change.
 
 === ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
 No. Failing case                                                                                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                                Covered by
 === ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
 23  The head's ``GRANT`` and a younger line's ``GRANT_DATA`` arrive in one cycle, and another ``GRANT_DATA`` follows in the next. ``GRANT_DATA`` holds the one grant port into the ordering engine, so a snoop that arrived with the head's ``GRANT`` is decided while that grant still waits, and is answered ``CANCELLED``. high     A grant still waiting when the snoop decision meets its record travels with the snoop query, and the ordering engine counts it as granted. The head is forced to commit and answers ``RELEASED``. Only the record's own ``GRANT_DATA`` still takes the grant port. test_head_grant_pair_snoop, unit test head_grant_pair_snoop, assertion a_head_snoop_not_cancelled
-24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                               medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                          snoop bound proof of ``make formal``, assertion a_slot_bound
+24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                               medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                          bounded answer proof of ``make formal``, assertion a_done_sent
 === ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
 
 4. Implementation Findings
