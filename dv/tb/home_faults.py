@@ -8,7 +8,8 @@ from dataclasses import dataclass
 
 from home import (DATI_GRANT_DATA, DATI_READ_DATA, HomeNode, REQ_CANCEL, REQ_CRD_RETURN,
                   REQ_READ, RSPA_ERROR, TAG_READ_BIT)
-from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR, RefModel
+from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR, RefModel
+from regs import HDR
 
 # A held grant waits here until the test releases it
 HELD = 1 << 40
@@ -68,9 +69,15 @@ class FaultRefModel(RefModel):
         left += [hex(addr) for addr, queue in self.waiting_read_plans.items() if queue]
         return left
 
+    def write_plan(self, txn):
+        return self.write_plans.get(txn.index)
+
+    def read_plan(self, txn):
+        return self.read_plans.get(txn.index) or ReadPlan(RESP_OKAY, "home")
+
     def may_commit(self, line):
         """Whether the plan lets the line commit; commit may be a list, one per line."""
-        plan = self.write_plans.get(line.txn.index)
+        plan = self.write_plan(line.txn)
         if plan is None:
             return True
         if isinstance(plan.commit, (list, tuple)):
@@ -117,7 +124,7 @@ class FaultRefModel(RefModel):
         txn.bresp = bresp
         if not txn.complete:
             self._error(f"cycle {cycle}: B for {txn} before its last W beat")
-        plan = self.write_plans.get(txn.index)
+        plan = self.write_plan(txn)
         expected = plan.resp if plan else (RESP_SLVERR if txn.rejected else RESP_OKAY)
         if bresp != expected:
             self._error(f"cycle {cycle}: B for {txn} is {bresp}, expected {expected}")
@@ -145,7 +152,7 @@ class FaultRefModel(RefModel):
             self._error(f"cycle {cycle}: {txn} beat {beat} RLAST={rlast}, expected {int(last)}")
         if last:
             queue.popleft()
-        plan = self.read_plans.get(txn.index) or ReadPlan(RESP_OKAY, "home")
+        plan = self.read_plan(txn)
         if rresp != plan.resp:
             return self._error(f"cycle {cycle}: {txn} beat {beat} RRESP={rresp}, expected {plan.resp}")
         txn.values.append(rdata)
@@ -401,3 +408,203 @@ class FaultHome(HomeNode):
                   if line == addr and (op == REQ_READ) == read]
         return cycles[0] if cycles else None
 
+
+
+# ============================================================================
+# Random fault mix
+# ============================================================================
+
+# Victim faults, keyed by the kind the test draws
+WINDOW_KINDS = ("error", "retry_fail", "hold")
+WRITE_KINDS = WINDOW_KINDS + ("comp_error", "hold_comp", "poison")
+READ_KINDS = ("error", "poison", "hold", "retry_fail")
+
+# Error log type each victim fault leaves
+LOG_TYPE = {("write", "error"): "FABRIC", ("write", "retry_fail"): "RETRY_LIMIT",
+            ("write", "hold"): "TIMEOUT", ("write", "comp_error"): "FABRIC",
+            ("write", "hold_comp"): "TIMEOUT", ("write", "poison"): "POISON",
+            ("read", "error"): "FABRIC", ("read", "poison"): "POISON",
+            ("read", "hold"): "TIMEOUT", ("read", "retry_fail"): "RETRY_LIMIT"}
+
+
+class MixRefModel(FaultRefModel):
+    """Outcomes of a random fault mix, from victim faults and the containment rule.
+
+    Every victim is one line of its own AXI transfer, at a line no other
+    transfer uses. A victim write that fails opens a window at its own strict
+    number, or at the next strict number when it is relaxed.
+    """
+
+    def __init__(self, relaxed_en=True, merge_en=True):
+        super().__init__(relaxed_en=relaxed_en, merge_en=merge_en)
+        self.contain = Containment()
+        self.waiting_victims = {"write": {}, "read": {}}
+        self.write_kind = {}
+        self.read_kind = {}
+
+    def victim(self, addr, kind, read=False):
+        table = self.waiting_victims["read" if read else "write"]
+        table.setdefault(addr, deque()).append(kind)
+
+    def accept_aw(self, awid, addr, length, size, burst, lock, user, cycle):
+        txn = RefModel.accept_aw(self, awid, addr, length, size, burst, lock, user, cycle)
+        waiting = self.waiting_victims["write"].get(addr)
+        if waiting:
+            kind = waiting.popleft()
+            self.write_kind[txn.index] = kind
+            if kind in WINDOW_KINDS:
+                first = txn.seq if txn.strict else len(self.strict_txns) + 1
+                self.contain.open(first, txn.index)
+        return txn
+
+    def accept_ar(self, arid, addr, length, size, burst, cycle):
+        txn = RefModel.accept_ar(self, arid, addr, length, size, burst, cycle)
+        waiting = self.waiting_victims["read"].get(addr)
+        if waiting:
+            self.read_kind[txn.index] = waiting.popleft()
+        return txn
+
+    def clear(self):
+        """Clear taking effect now, after this cycle's AW and AR were accepted."""
+        return self.contain.clear(len(self.strict_txns), len(self.reads))
+
+    def unmatched_plans(self):
+        return [hex(addr) for table in self.waiting_victims.values()
+                for addr, queue in table.items() if queue]
+
+    # Line and transfer outcomes
+    def may_commit(self, line):
+        if self.write_kind.get(line.txn.index) in WINDOW_KINDS:
+            return False
+        return self.contain.holds_write(line.txn) is None
+
+    def write_plan(self, txn):
+        kind = self.write_kind.get(txn.index)
+        contained = self.contain.holds_write(txn) is not None
+        if txn.rejected or kind or contained:
+            return WritePlan(RESP_SLVERR, not contained, kind != "hold_comp" or contained)
+        return WritePlan(RESP_OKAY, True, True)
+
+    def read_plan(self, txn):
+        kind = self.read_kind.get(txn.index)
+        if txn.rejected or self.contain.holds_read(txn) is not None:
+            return ReadPlan(RESP_SLVERR, "zero")
+        if kind == "error":
+            return ReadPlan(RESP_SLVERR, "zero")
+        if kind == "poison":
+            return ReadPlan(RESP_SLVERR, "home")
+        if kind:
+            return ReadPlan(RESP_SLVERR, "any")
+        return ReadPlan(RESP_OKAY, "home")
+
+    def read_contained(self, txn):
+        return self.contain.holds_read(txn) is not None
+
+    def write_contained(self, txn):
+        return self.contain.holds_write(txn) is not None
+
+    def drop(self, addr, why, cycle):
+        # A line past the retry limit may still spend its credit grant on a reissue
+        if why != "RETRY":
+            return super().drop(addr, why, cycle)
+        line = self.requester(addr)
+        if line is None or self.may_commit(line):
+            return self._error(f"cycle {cycle}: RETRY past the limit on line 0x{addr:x}, "
+                               f"which must commit")
+        self.dropped.add(line.order)
+        return line
+
+
+class MixHome(FaultHome):
+    """Fault home whose victims are never snooped or retried at random."""
+
+    def reset(self):
+        super().reset()
+        self.write_faults = {}
+        self.read_faults = {}
+        self.held_since = []
+        self.victim_lines = getattr(self, "victim_lines", set())
+        self.snoop_chance = getattr(self, "snoop_chance", 0.0)
+        self.retry_chance = getattr(self, "retry_chance", 0.0)
+
+    def _grant_request(self, msg, state):
+        addr, tag = msg["addr"], msg["tag"]
+
+        # A victim that never committed leaves its actions behind on a tag now reused
+        if self.tags.get(tag) != addr:
+            self.comp_actions.pop(tag, None)
+            self.data_actions.pop(tag, None)
+        if (addr not in self.victim_lines and not msg["credited"]
+                and self.rng.random() < self.retry_chance):
+            self.inject(addr, "retry")
+        super()._grant_request(msg, state)
+
+    def _process_reqr(self):
+        for msg in self.inbox["reqr"]:
+            if msg.get("drawn"):
+                continue
+            msg["drawn"] = True
+            if self.tags.get(msg["tag"]) != msg["addr"]:
+                self.data_actions.pop(msg["tag"], None)
+            if (msg["addr"] not in self.victim_lines and not msg["credited"]
+                    and self.rng.random() < self.retry_chance):
+                self.inject(msg["addr"], "retry", read=True)
+        super()._process_reqr()
+
+    def post(self, lane, delay, msg, on_send=None):
+        held = len(self.held)
+        super().post(lane, delay, msg, on_send)
+        self.held_since += [self.now] * (len(self.held) - held)
+
+    def _phantoms(self):
+        super()._phantoms()
+        if self.snoop_chance and self.rng.random() < self.snoop_chance:
+            granted = [(addr, state.grant) for addr, state in self.lines.items()
+                       if addr not in self.victim_lines and state.grant is not None
+                       and state.grant.state == "granted" and state.grant.sent_cycle is not None
+                       and state.snoop is None]
+            if granted:
+                addr, grant = self.rng.choice(granted)
+                self._snoop(addr, grant, "phantom")
+
+    def release_due(self, age):
+        """Send every withheld message and grant held for at least `age` cycles."""
+        kept, kept_since, count = [], [], 0
+        for entry, since in zip(self.held, self.held_since):
+            if self.now - since >= age:
+                lane, msg, on_send = entry
+                HomeNode.post(self, lane, 0, msg, on_send)
+                count += 1
+            else:
+                kept.append(entry)
+                kept_since.append(since)
+        self.held, self.held_since = kept, kept_since
+        queue = []
+        for ready, order, addr, grant in self.grant_queue:
+            if ready >= HELD and self.now - grant.request_cycle >= age:
+                ready = self.now
+                count += 1
+            queue.append((ready, order, addr, grant))
+        heapq.heapify(queue)
+        self.grant_queue = queue
+        return count
+
+
+def watch_clears(env, clears):
+    """Tell the model of each containment clear in the cycle its APB write completes.
+
+    Every clear is appended to `clears` as (cycle, windows closed).
+    """
+    dut = env.dut
+    address = HDR["CTRL_OFFSET"]
+    bit = HDR["CTRL_CONTAIN_CLEAR_MASK"]
+    sample = env._monitor
+
+    def monitor():
+        sample()
+        if (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value)
+                and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) & ~3 == address
+                and int(dut.apb_pwdata.value) & bit and int(dut.apb_pstrb.value) & 1):
+            clears.append((env.cycle, env.ref.clear()))
+
+    env._monitor = monitor

@@ -138,6 +138,77 @@ class ReadTxn:
 
 
 # ============================================================================
+# Containment
+# ============================================================================
+
+class Window:
+    __slots__ = ("first", "opener", "last", "reads_before")
+
+    def __init__(self, first, opener):
+        self.first = first
+        self.opener = opener
+        self.last = None
+        self.reads_before = None
+
+    def __repr__(self):
+        last = "open" if self.last is None else self.last
+        return f"window({self.first}..{last})"
+
+
+class Containment:
+    """Windows of strict sequence numbers opened by failed writes.
+
+    Every window since reset is kept. A clear closes the open window at the
+    strict sequence of the cycle its APB write completes, counting an AW
+    accepted in that cycle, and a clear with no window open changes nothing.
+    A strict write fails when its number lies in any window. A read fails when
+    some window starts at or below its stamp and is still open, or was closed
+    by a clear no earlier than the read's acceptance.
+    """
+
+    def __init__(self):
+        self.windows = []
+
+    def open(self, first, opener):
+        """Window from strict number `first`, opened by write `opener` (AXI order)."""
+        window = Window(first, opener)
+        self.windows.append(window)
+        return window
+
+    def clear(self, last, reads_before):
+        """Close the open window at strict number `last`, with `reads_before` ARs accepted so far."""
+        closed = []
+        for window in self.windows:
+            if window.last is None:
+                window.last = last
+                window.reads_before = reads_before
+                closed.append(window)
+        return closed
+
+    def open_windows(self):
+        return [window for window in self.windows if window.last is None]
+
+    def holds_write(self, txn):
+        """A strict write younger than the opener and numbered inside a window fails."""
+        if not txn.strict:
+            return None
+        for window in self.windows:
+            if txn.index > window.opener and txn.seq >= window.first and (
+                    window.last is None or txn.seq <= window.last):
+                return window
+        return None
+
+    def holds_read(self, txn):
+        """A read fails by the first window that starts at or below its stamp and was
+        still open when the read was accepted."""
+        for window in self.windows:
+            if txn.stamp >= window.first and (
+                    window.reads_before is None or txn.index < window.reads_before):
+                return window
+        return None
+
+
+# ============================================================================
 # Model
 # ============================================================================
 

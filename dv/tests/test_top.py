@@ -100,8 +100,25 @@ CASES = (
        ("tb_perf", "test_mix_throughput_single", "default", 24)]
 )
 
+# Random fault mix, one fixed seed per shipped reduced-size build
+CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed in
+          (("small", 51), ("small_no_merge", 52), ("small_no_relaxed", 53))]
+CASES += [("tb_faults", "test_timeout_after_contain_clear", "small", 54)]
+CASES += [("tb_faults", name, build_name, 55) for build_name in ("small", "default") for name in
+          ("test_read_waits_across_two_windows", "test_read_waits_across_two_clears")]
+
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {}
+
+SINGLE_WINDOW = "fails on the single-window RTL"
+TIMEOUT_FIRST = ("CONTAIN_FIRST keeps the first number of the cleared window when a timeout "
+                 "opens the next one")
+KNOWN_ISSUES.update({f"{name}-{build_name}-55": SINGLE_WINDOW for build_name in ("small", "default")
+                     for name in ("test_read_waits_across_two_windows", "test_read_waits_across_two_clears")})
+KNOWN_ISSUES.update({
+    "test_timeout_after_contain_clear-small-54": TIMEOUT_FIRST,
+    "test_fault_mix-small-51": TIMEOUT_FIRST,
+})
 
 
 def file_list(path):

@@ -1,0 +1,640 @@
+# ============================================================================
+# tb_faults.py : containment windows and a random fault mix
+# ============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from cocotbext.axi import AxiBurstType
+
+from env import NODE_ID, Env
+from home import REQ_READ, HomeConfig
+from home_faults import (LOG_TYPE, READ_KINDS, WINDOW_KINDS, WRITE_KINDS, MixHome, MixRefModel,
+                         watch_clears)
+from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR
+from regs import HDR
+from tb_control import (ERR_ALL, ERR_BIT, ERR_TYPE, build_cfg_expected, field, offset, open_test,
+                        quiet_outputs)
+
+PAGE = 0x1000
+BACKGROUND_BASE = 0x0000_5000_0000
+FRESH_BASE = 0x0000_5800_0000
+VICTIM_BASE = 0x0000_5C00_0000
+
+# A wait times out between three and four prescaler periods
+PRESCALE = 127
+TIMEOUT_SPAN = 4 * (PRESCALE + 1)
+RELEASE_AGE = TIMEOUT_SPAN + 40
+
+CLEAR = HDR["CTRL_CONTAIN_CLEAR_MASK"]
+HOME_ACTION = {"write": {"error": "error", "retry_fail": "retry_fail", "hold": "hold",
+                         "comp_error": "comp_error", "hold_comp": "hold_comp", "poison": "poison"},
+               "read": {"error": "error", "poison": "poison", "hold": "hold", "retry_fail": "retry"}}
+
+
+def check(condition, message):
+    if not condition:
+        raise AssertionError(message)
+
+
+def line_of(addr):
+    return addr // LINE_BYTES
+
+
+# ============================================================================
+# Random fault mix
+# ============================================================================
+
+class Victim:
+    __slots__ = ("kind", "read", "addr", "axi_id", "logged", "answered")
+
+    def __init__(self, kind, read, addr, axi_id):
+        self.kind = kind
+        self.read = read
+        self.addr = addr
+        self.axi_id = axi_id
+        self.logged = False
+        self.answered = None
+
+
+class FaultMix:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(seed * 31 + 5)
+        config = HomeConfig(grant_latency=(2, 80), read_latency=(2, 80), comp_latency=(2, 50),
+                            credit_grant_delay=(10, 60), enforce_snoop_bound=True)
+        self.env = Env(dut, seed, config, max_cycles=80_000)
+        env = self.env
+        env.ref = MixRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
+        env.home = MixHome(dut, env.ref, config, seed, NODE_ID, bool(env.merge_en), env.log)
+        env.home.trace = env.trace
+        self.limit_zero = self.rng.random() < 0.5
+        env.home.retry_chance = 0.0 if self.limit_zero else 0.03
+        env.home.snoop_chance = 0.03
+        self.paused = False
+        self.done = False
+        self.pending = []
+        self.issued = {"aw": 0, "ar": 0}
+        self.victims = {}
+        self.window_pending = False
+        self.next_line = line_of(BACKGROUND_BASE)
+        self.next_victim = line_of(VICTIM_BASE)
+        self.written = []
+        self.overflow = False
+        self.counts = {"clear": 0, "quiesce": 0, "reset": 0, "victims": 0}
+        self.mismatches = []
+        self.clears = []
+        watch_clears(env, self.clears)
+
+    @property
+    def ref(self):
+        return self.env.ref
+
+    @property
+    def home(self):
+        return self.env.home
+
+    # Registers
+    async def read_reg(self, name):
+        data = await self.env.apb.read(offset(name))
+        return int.from_bytes(data, "little")
+
+    async def write_reg(self, name, value):
+        await self.env.apb.write(offset(name), value)
+
+    async def program(self):
+        await self.write_reg("TIMEOUT", PRESCALE)
+        await self.write_reg("RETRY_LIMIT", 0 if self.limit_zero else 8)
+        await self.write_reg("IRQ_ENABLE", 0x1F)
+
+    async def start(self):
+        await self.env.start()
+        await self.until(lambda: int(self.dut.bridge_link_active.value), 50, "link active")
+        await self.program()
+        self.env.log.info("fault mix: retry limit %d, merge %d, relaxed %d",
+                          0 if self.limit_zero else 8, self.env.merge_en, self.env.relaxed_en)
+
+    # Cycles
+    async def tick(self):
+        await RisingEdge(self.dut.clk)
+        self.home.release_due(RELEASE_AGE)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.tick()
+
+    async def until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.tick()
+        check(condition(), f"{what}: not reached within {limit} cycles")
+
+    # Stimulus
+    def fresh_lines(self, count):
+        """Lines no transfer has used, inside one 4 KiB page."""
+        line = self.next_line
+        per_page = PAGE // LINE_BYTES
+        if line % per_page + count > per_page:
+            line += per_page - line % per_page
+        self.next_line = line + count + self.rng.randrange(2)
+        return line
+
+    def write(self, addr, data, awid, relaxed, burst=AxiBurstType.INCR):
+        self.issued["aw"] += 1
+        self.pending.append(self.env.axi_write.init_write(addr, data, awid=awid, burst=burst,
+                                                          size=6, user=int(relaxed)))
+
+    def read(self, addr, length, arid, burst=AxiBurstType.INCR, size=6):
+        self.issued["ar"] += 1
+        self.pending.append(self.env.axi_read.init_read(addr, length, arid=arid, burst=burst,
+                                                        size=size))
+
+    def background_write(self):
+        rng = self.rng
+        lines = rng.choice((1, 1, 2, 3, 4, 8))
+        line = self.fresh_lines(lines)
+        addr = line * LINE_BYTES
+        relaxed = bool(self.env.relaxed_en) and rng.random() < 0.3
+        if rng.random() < 0.05:
+            self.write(addr, rng.randbytes(2 * LINE_BYTES), rng.randrange(6), relaxed,
+                       burst=AxiBurstType.FIXED)
+            return
+        start = rng.randrange(LINE_BYTES) if rng.random() < 0.3 else 0
+        length = lines * LINE_BYTES - start
+        if rng.random() < 0.3:
+            length -= rng.randrange(min(length, LINE_BYTES))
+        self.write(addr + start, rng.randbytes(max(length, 1)), rng.randrange(6), relaxed)
+        self.written.append((addr, lines))
+
+    def background_read(self):
+        rng = self.rng
+        if self.written and rng.random() < 0.8:
+            addr, lines = rng.choice(self.written[-40:])
+        else:
+            lines = rng.randint(1, 4)
+            addr = FRESH_BASE + rng.randrange(256) * PAGE
+        arid = rng.randrange(6)
+        if rng.random() < 0.03:
+            self.read(addr, 2 * LINE_BYTES, arid, burst=AxiBurstType.FIXED)
+            return
+        size = rng.choice((6, 6, 5, 3))
+        start = rng.randrange(0, lines * LINE_BYTES, 1 << size)
+        self.read(addr + start, rng.randint(1, lines * LINE_BYTES - start), arid, size=size)
+
+    def victim(self):
+        rng = self.rng
+        line = self.next_victim
+        self.next_victim += 2
+        addr = line * LINE_BYTES
+        axi_id = 0x40 + rng.randrange(8)
+        if rng.random() < 0.6:
+            kinds = [kind for kind in WRITE_KINDS
+                     if (kind not in WINDOW_KINDS or not self.window_pending)
+                     and (kind != "retry_fail" or self.limit_zero)
+                     and (kind != "poison" or self.env.merge_en)]
+            kind = rng.choice(kinds)
+            relaxed = bool(self.env.relaxed_en) and rng.random() < 0.3
+            if kind in WINDOW_KINDS:
+                self.window_pending = True
+            start, length = (8, 24) if kind == "poison" else (0, LINE_BYTES)
+            self.ref.victim(addr + start, kind)
+            self.home.inject(line, HOME_ACTION["write"][kind])
+            self.write(addr + start, rng.randbytes(length), axi_id, relaxed)
+            read = False
+        else:
+            kinds = [kind for kind in READ_KINDS if kind != "retry_fail" or self.limit_zero]
+            kind = rng.choice(kinds)
+            self.ref.victim(addr, kind, read=True)
+            self.home.inject(line, HOME_ACTION["read"][kind], read=True)
+            self.read(addr, LINE_BYTES, axi_id)
+            read = True
+        self.home.victim_lines.add(line)
+        self.victims[line] = Victim(kind, read, addr, axi_id)
+        self.env.log.info("cycle %d: %s victim %s at 0x%x, ID 0x%x", self.env.cycle,
+                          "read" if read else "write", kind, addr, axi_id)
+        self.counts["victims"] += 1
+
+    async def traffic(self):
+        rng = self.rng
+        while not self.done:
+            self.pending = [event for event in self.pending if not event.is_set()]
+            if self.paused or len(self.pending) > 40:
+                await RisingEdge(self.dut.clk)
+                continue
+            roll = rng.random()
+            if roll < 0.07:
+                self.victim()
+            elif roll < 0.55:
+                self.background_write()
+            else:
+                self.background_read()
+            for _ in range(rng.choice((0, 0, 1, 2, 4, 10))):
+                await RisingEdge(self.dut.clk)
+
+    async def quiet(self):
+        """Stop issuing and wait until every issued AW and AR is accepted."""
+        self.paused = True
+        await self.until(lambda: (len(self.ref.writes) == self.issued["aw"]
+                                  and len(self.ref.reads) == self.issued["ar"]),
+                         20_000, "acceptance of every issued AW and AR")
+        await self.run(4)
+
+    # Containment clear
+    async def clear_step(self):
+        # The failing victim may still wait for AW acceptance
+        await self.until(lambda: self.ref.contain.open_windows(), 20_000,
+                         "acceptance of the failing victim")
+        windows = self.ref.contain.open_windows()
+        for _ in range(400):
+            if await self.read_reg("STATUS") & HDR["STATUS_CONTAIN_OPEN_MASK"]:
+                break
+            await self.run(20)
+        else:
+            raise AssertionError("CONTAIN_OPEN never set after a failing victim write")
+        # A register mismatch fails the test at its end, so the traffic checks keep running
+        first = await self.read_reg("CONTAIN_FIRST")
+        if first != windows[-1].first:
+            self.mismatches.append(f"cycle {self.env.cycle}: CONTAIN_FIRST reads {first}, the model "
+                                   f"opens the window at {windows[-1].first}")
+
+        # AW and AR stay quiet around the clear, so the mix never meets a clear in the cycle of an AW
+        await self.quiet()
+        clears = len(self.clears)
+        await self.write_reg("CTRL", CLEAR)
+        await self.run(4)
+        check(len(self.clears) == clears + 1, "the monitor saw no clear complete on APB")
+        closed = self.clears[-1][1]
+        check(closed, "the clear closed no window in the model")
+        status = await self.read_reg("STATUS")
+        check(not status & HDR["STATUS_CONTAIN_OPEN_MASK"], "CONTAIN_OPEN still set after the clear")
+        last = await self.read_reg("CONTAIN_LAST")
+        if last != closed[-1].last:
+            self.mismatches.append(f"cycle {self.env.cycle}: CONTAIN_LAST reads {last}, the model "
+                                   f"closes the window at {closed[-1].last}")
+        self.env.log.info("cycle %d: cleared %s", self.env.cycle, closed)
+        self.window_pending = False
+        self.paused = False
+        self.counts["clear"] += 1
+
+    # Quiesce
+    async def quiesce_step(self):
+        dut = self.dut
+        ref = self.ref
+        dut.quiesce_req.value = 1
+        await self.run(4)
+        writes, reads = len(ref.writes), len(ref.reads)
+
+        def drained():
+            return int(dut.quiesce_ack.value)
+
+        for _ in range(20_000):
+            if drained():
+                break
+            check(len(ref.writes) == writes and len(ref.reads) == reads,
+                  f"cycle {self.env.cycle}: AW or AR accepted during quiesce")
+            await self.tick()
+        else:
+            raise AssertionError("quiesce_ack not raised within 20000 cycles")
+        open_writes = sum(len(queue) for queue in ref.b_pending.values())
+        open_reads = sum(len(queue) for queue in ref.r_pending.values())
+        check(not open_writes and not open_reads,
+              f"quiesce_ack with {open_writes} writes and {open_reads} reads unanswered")
+        check(not self.home.busy() and not self.home.holding(),
+              "quiesce_ack while the home still holds a grant, request or message")
+        for _ in range(20):
+            await self.tick()
+            check(int(dut.quiesce_ack.value), "quiesce_ack dropped while requested")
+            check(len(ref.writes) == writes and len(ref.reads) == reads,
+                  "AW or AR accepted while quiesced")
+        dut.quiesce_req.value = 0
+        await self.until(lambda: not int(dut.quiesce_ack.value), 10, "quiesce_ack drop")
+        self.counts["quiesce"] += 1
+
+    # Reset
+    async def reset_step(self):
+        dut = self.dut
+        env = self.env
+        self.paused = True
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            quiet_outputs(dut, "in reset")
+        await FallingEdge(dut.clk)
+        env.ref = MixRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
+        env.home.ref = env.ref
+        self.pending = []
+        self.issued = {"aw": 0, "ar": 0}
+        self.victims = {}
+        self.window_pending = False
+        self.overflow = False
+        dut.rst_n.value = 1
+        await self.until(lambda: int(dut.bridge_link_active.value), 20, "link active after reset")
+        await self.program()
+        check(await self.read_reg("ERR_LOG_COUNT") == 0, "error log not empty after reset")
+        check(await self.read_reg("CONTAIN_FIRST") == 0, "CONTAIN_FIRST not zero after reset")
+        self.paused = False
+        self.counts["reset"] += 1
+
+    # Error log
+    def victim_txn(self, victim):
+        txns = self.ref.reads if victim.read else self.ref.writes
+        found = [txn for txn in txns if txn.addr in (victim.addr, victim.addr + 8)]
+        return found[0] if found else None
+
+    def expected_entry(self, victim):
+        """True when the entry must be logged, False when it must not, None when either."""
+        txn = self.victim_txn(victim)
+        if txn is None:
+            return False
+        if victim.read:
+            return not self.ref.read_contained(txn)
+        if not self.ref.write_contained(txn):
+            return True
+        return None if victim.kind == "poison" else False
+
+    async def check_log(self):
+        # ERR_STATUS is cleared only at the end, so every bit of a popped entry stays set
+        count = await self.read_reg("ERR_LOG_COUNT")
+        status = await self.read_reg("ERR_STATUS")
+        self.overflow |= bool(status & ERR_BIT["LOG_OVERFLOW"])
+        for _ in range(count):
+            info = await self.read_reg("ERR_LOG_INFO")
+            low = await self.read_reg("ERR_LOG_ADDR_LO")
+            high = await self.read_reg("ERR_LOG_ADDR_HI")
+            await self.write_reg("ERR_LOG_POP", 1)
+            addr = field(high, "ERR_LOG_ADDR_HI", "ADDR") << 32 | field(low, "ERR_LOG_ADDR_LO", "ADDR")
+            kind = field(info, "ERR_LOG_INFO", "TYPE")
+            tag = field(info, "ERR_LOG_INFO", "TAG")
+            axi_id = field(info, "ERR_LOG_INFO", "ID")
+            victim = self.victims.get(line_of(addr))
+            check(victim is not None, f"log entry type {kind} at 0x{addr:x} names no victim line")
+            want = LOG_TYPE[("read" if victim.read else "write", victim.kind)]
+            check(kind == ERR_TYPE[want], f"victim {victim.kind} at 0x{addr:x} logged as type {kind}, "
+                                          f"expected {want}")
+            check(axi_id == victim.axi_id, f"victim at 0x{addr:x} logged with ID {axi_id:#x}, "
+                                           f"expected {victim.axi_id:#x}")
+            tags = {request[2] for request in self.home.requests if request[3] == line_of(addr)}
+            tags |= {msg["tag"] for msg in self.home.commit_of(line_of(addr))}
+            check(tag in tags, f"victim at 0x{addr:x} logged with tag {tag:#x}, its tags are {tags}")
+            check(not victim.logged, f"victim at 0x{addr:x} logged twice")
+            check(status & ERR_BIT[want], f"ERR_STATUS 0x{status:x} lacks the {want} bit")
+            check(self.expected_entry(victim) is not False,
+                  f"victim {victim.kind} at 0x{addr:x} logged, but it never reached the fabric "
+                  f"or never committed")
+            victim.logged = True
+
+        # Every answered victim that must log has logged, unless the log overflowed
+        now = self.env.cycle
+        for line, victim in self.victims.items():
+            txn = self.victim_txn(victim)
+            if txn is None or victim.logged:
+                continue
+            answered = (txn.beats_seen == len(txn.beats)) if victim.read else txn.bresp is not None
+            if answered and victim.answered is None:
+                victim.answered = now
+            if (victim.answered is not None and now - victim.answered > 30
+                    and self.expected_entry(victim) and not self.overflow):
+                raise AssertionError(f"victim {victim.kind} at 0x{victim.addr:x} answered in cycle "
+                                     f"{victim.answered} and never logged")
+
+    # Final checks
+    def check_poison(self):
+        for msg in self.home.commits:
+            victim = self.victims.get(msg["addr"])
+            poisoned = victim is not None and not victim.read and victim.kind == "poison"
+            check(msg["poison"] == int(poisoned),
+                  f"COMMIT of line 0x{msg['addr']:x} has poison {msg['poison']}")
+
+    async def finish(self):
+        self.done = True
+        self.paused = True
+        await self.until(lambda: self.env.axi_idle() and not self.home.busy()
+                         and not self.home.holding(), 30_000, "drain at the end")
+        await self.run(30)
+        if self.window_pending:
+            await self.clear_step()
+        await self.run(40)
+        await self.check_log()
+        await self.run(40)
+        await self.check_log()
+        errors = await self.read_reg("ERR_STATUS")
+        check(int(self.dut.irq.value) == int(errors != 0),
+              f"irq_o is {int(self.dut.irq.value)} with ERR_STATUS 0x{errors:x} and every enable set")
+        await self.write_reg("ERR_STATUS", ERR_ALL)
+        check(await self.read_reg("ERR_STATUS") == 0, "ERR_STATUS not clear after W1C at the end")
+        status = await self.read_reg("STATUS")
+        idle = HDR["STATUS_WR_IDLE_MASK"] | HDR["STATUS_RD_IDLE_MASK"]
+        check(status & idle == idle, f"STATUS 0x{status:x} not idle after the drain")
+        self.check_poison()
+        await self.env.finish()
+        check(self.home.crd_tokens == 0,
+              f"{self.home.crd_tokens} credit grants neither used nor returned")
+        self.env.log.info("fault mix: %s, %d writes and %d reads since the last reset, log overflow %s",
+                          self.counts, len(self.ref.writes), len(self.ref.reads), self.overflow)
+        check(not self.mismatches, "; ".join(self.mismatches))
+
+
+@cocotb.test()
+async def test_fault_mix(dut):
+    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+    mix = FaultMix(dut, seed)
+    rng = mix.rng
+    await mix.start()
+    cocotb.start_soon(mix.traffic())
+
+    steps = 12
+    reset_at = rng.randrange(2, steps) if rng.random() < 0.5 else None
+    for step in range(steps):
+        await mix.run(rng.randint(150, 500))
+        if mix.window_pending:
+            await mix.clear_step()
+        elif step == reset_at:
+            await mix.reset_step()
+        elif rng.random() < 0.35:
+            await mix.quiesce_step()
+        await mix.check_log()
+    await mix.finish()
+    check(mix.counts["victims"] >= 5, f"only {mix.counts['victims']} victims were drawn")
+
+
+# ============================================================================
+# Window opened by a timeout
+# ============================================================================
+
+@cocotb.test()
+async def test_timeout_after_contain_clear(dut):
+    ctl = await open_test(dut, grant_latency=(4, 12), read_latency=(4, 12), comp_latency=(4, 12))
+    home = ctl.home
+    base = 0x0000_0CD0_0000
+    await ctl.write_reg("TIMEOUT", 31)
+
+    # First window from an ERROR on sequence 1, cleared at 1
+    home.inject(line_of(base), "error")
+    ctl.ref.plan_write(base)
+    check(await ctl.write_line(base) == RESP_SLVERR, "sequence 1 with ERROR")
+    await ctl.expect("CONTAIN_FIRST", 1)
+    await ctl.write_reg("CTRL", CLEAR)
+    await ctl.expect("CONTAIN_LAST", 1)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "window open after the clear")
+
+    # Sequence 2 times out and opens a window of its own
+    timed_out = base + 0x1000
+    home.inject(line_of(timed_out), "hold")
+    ctl.ref.plan_write(timed_out)
+    check(await ctl.write_line(timed_out) == RESP_SLVERR, "sequence 2 with a withheld grant")
+    await ctl.cycles(10)
+    check(await ctl.status("CONTAIN_OPEN") == 1, "no window open after the timeout")
+    await ctl.expect("CONTAIN_FIRST", 2)
+    home.release()
+    await ctl.cycles(50)
+    await ctl.write_reg("CTRL", CLEAR)
+    await ctl.expect("CONTAIN_LAST", 2)
+    check(await ctl.write_line(base + 0x2000) == RESP_OKAY, "sequence 3 after the second clear")
+    await ctl.finish()
+
+
+# ============================================================================
+# Reads waiting across several windows
+# ============================================================================
+
+async def window_test(dut):
+    """Control bench whose model follows the containment windows."""
+    ctl = await open_test(dut, grant_latency=(4, 12), read_latency=(4, 12), comp_latency=(4, 12))
+    env = ctl.env
+    env.ref = MixRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
+    env.home.ref = env.ref
+    ctl.clears = []
+    watch_clears(env, ctl.clears)
+    await ctl.write_reg("TIMEOUT", 0)
+    return ctl
+
+
+async def starve_reads(ctl, base):
+    """Older reads that fill every read tracker while R is held, so later ARs wait at the gate."""
+    _, params = build_cfg_expected()
+    burst = 16
+    count = params["RD_TRACKERS"] // burst + 10
+    ctl.env.axi_read.r_channel.pause = True
+    older = [ctl.read_nowait(base + index * PAGE, burst * LINE_BYTES, arid=1) for index in range(count)]
+    await ctl.accepted("ar", ctl.watch.count["ar"] + count, limit=400)
+    lines = {line_of(base + index * PAGE) + offset for index in range(count) for offset in range(burst)}
+    return older, lines
+
+
+async def fail_strict(ctl, addr, held=False):
+    """A strict write whose request gets ERROR, counted by the model as a failing victim."""
+    ctl.ref.victim(addr, "error")
+    ctl.home.inject(line_of(addr), "hold_error" if held else "error")
+    return ctl.write_nowait(addr, awid=2)
+
+
+async def clear(ctl):
+    count = len(ctl.clears)
+    await ctl.write_reg("CTRL", CLEAR)
+    await ctl.cycles(2)
+    check(len(ctl.clears) == count + 1 and ctl.clears[-1][1], "the clear closed no window in the model")
+    return ctl.clears[-1]
+
+
+def reads_sent(ctl, lines):
+    return len([request for request in ctl.home.requests
+                if request[1] == REQ_READ and request[3] in lines])
+
+
+async def first_window(ctl, base):
+    """Sequence 1 commits, older reads fill the trackers, sequence 2 fails with a read stamped 2 waiting."""
+    check(await ctl.write_line(base) == RESP_OKAY, "sequence 1")
+    older, older_lines = await starve_reads(ctl, base + 0x10_0000)
+    failing = await fail_strict(ctl, base + 0x1000, held=True)
+    await ctl.accepted("aw", ctl.watch.count["aw"] + 1)
+    waiting = ctl.read_nowait(base + 0x2000, arid=3)
+    await ctl.accepted("ar", ctl.watch.count["ar"] + 1)
+    await ctl.cycles(30)
+    check(reads_sent(ctl, older_lines) < len(older_lines), "the older reads did not fill the trackers")
+    ctl.home.release()
+    check(await ctl.wait_resp(failing) == RESP_SLVERR, "sequence 2 with ERROR")
+    await ctl.until(lambda: not ctl.home.holding(), 10, "release")
+    check(await ctl.status("CONTAIN_OPEN") == 1, "first window not open")
+    await ctl.expect("CONTAIN_FIRST", 2)
+    return older, older_lines, waiting
+
+
+@cocotb.test()
+async def test_read_waits_across_two_windows(dut):
+    ctl = await window_test(dut)
+    base = 0x0000_0E80_0000
+
+    # Window 1 from sequence 2, cleared at 2 while the read stamped 2 waits
+    older, older_lines, waiting = await first_window(ctl, base)
+    cycle, closed = await clear(ctl)
+    check(closed[-1].first == 2 and closed[-1].last == 2, f"model closed {closed}")
+    await ctl.expect("CONTAIN_LAST", 2)
+
+    # Sequence 3 commits, sequence 4 fails and opens window 2
+    check(await ctl.write_line(base + 0x3000, awid=4) == RESP_OKAY, "sequence 3 after the clear")
+    second = await fail_strict(ctl, base + 0x4000)
+    check(await ctl.wait_resp(second) == RESP_SLVERR, "sequence 4 with ERROR")
+    check(await ctl.status("CONTAIN_OPEN") == 1, "second window not open")
+    await ctl.expect("CONTAIN_FIRST", 4)
+    check(not waiting.is_set(), "the read stamped 2 was answered while R was held")
+    check(reads_sent(ctl, older_lines) < len(older_lines),
+          "the older reads no longer fill the trackers, so the read stamped 2 may have passed the gate")
+    waiting_txn = ctl.ref.reads[-1]
+    check(waiting_txn.stamp == 2 and ctl.ref.read_contained(waiting_txn),
+          f"the model does not contain {waiting_txn}")
+
+    # R resumes, then a read accepted after a clear of window 2
+    ctl.env.axi_read.r_channel.pause = False
+    for event in older:
+        check(await ctl.wait_resp(event) == RESP_OKAY, "read older than both windows")
+    check(await ctl.wait_resp(waiting) == RESP_SLVERR,
+          "read stamped in window 1 and judged after window 2 opened is not SLVERR")
+    await clear(ctl)
+    await ctl.expect("CONTAIN_LAST", 4)
+    check(await ctl.read_line(base + 0x3000, arid=5) == RESP_OKAY, "read after the second clear")
+    check(await ctl.write_line(base + 0x5000, awid=4) == RESP_OKAY, "sequence 5")
+    check(await ctl.read_line(base + 0x5000, arid=5) == RESP_OKAY, "read of sequence 5")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def test_read_waits_across_two_clears(dut):
+    ctl = await window_test(dut)
+    base = 0x0000_0F80_0000
+
+    # Window 1 from sequence 2, cleared at 2
+    older, older_lines, waiting = await first_window(ctl, base)
+    await clear(ctl)
+    await ctl.expect("CONTAIN_LAST", 2)
+
+    # Window 2 from sequence 4, cleared at 4, all while the read stamped 2 waits
+    check(await ctl.write_line(base + 0x3000, awid=4) == RESP_OKAY, "sequence 3 after the clear")
+    second = await fail_strict(ctl, base + 0x4000)
+    check(await ctl.wait_resp(second) == RESP_SLVERR, "sequence 4 with ERROR")
+    await ctl.expect("CONTAIN_FIRST", 4)
+    cycle, closed = await clear(ctl)
+    check(closed[-1].first == 4 and closed[-1].last == 4, f"model closed {closed}")
+    await ctl.expect("CONTAIN_LAST", 4)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "second window open after its clear")
+    check(not waiting.is_set(), "the read stamped 2 was answered while R was held")
+    check(reads_sent(ctl, older_lines) < len(older_lines),
+          "the older reads no longer fill the trackers, so the read stamped 2 may have passed the gate")
+
+    # R resumes
+    after = ctl.read_nowait(base + 0x3000, arid=6)
+    ctl.env.axi_read.r_channel.pause = False
+    for event in older:
+        check(await ctl.wait_resp(event) == RESP_OKAY, "read older than both windows")
+    check(await ctl.wait_resp(waiting) == RESP_SLVERR,
+          "read stamped in window 1 and judged after two clears is not SLVERR")
+    check(await ctl.wait_resp(after) == RESP_OKAY, "read accepted after the second clear")
+    check(await ctl.write_line(base + 0x5000, awid=4) == RESP_OKAY, "sequence 5")
+    check(await ctl.read_line(base + 0x5000, arid=6) == RESP_OKAY, "read of sequence 5")
+    await ctl.finish()
