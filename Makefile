@@ -21,7 +21,7 @@ PARAMS_no_relaxed := RELAXED_EN=0
 vl_params   = $(foreach p,$(PARAMS_$(1)),-G$(p))
 sl_params   = $(foreach p,$(PARAMS_$(1)),-G $(p))
 
-.PHONY: all lint elab test model formal synth synth-reduced mutants clean
+.PHONY: all lint elab test regress model formal synth synth-reduced mutants clean
 
 all: lint elab test
 
@@ -63,6 +63,14 @@ elab-%:
 
 test:
 	$(PYTHON) -m pytest -q dv
+
+# Random top-level tests on 50 seeds per reduced-size build (outside CI)
+REGRESS_JOBS ?= 3
+
+regress:
+	$(PYTHON) dv/tests/regress.py
+	@mkdir -p $(BUILD)
+	set -o pipefail; $(PYTHON) -m pytest -q -rf -n $(REGRESS_JOBS) dv/tests/regress.py 2>&1 | tee $(BUILD)/regress.log
 
 # ============================================================================
 # Protocol models, proofs, synthesis
