@@ -95,8 +95,9 @@ SNOOP_OFFERED = 0.07
 MIX_IDS = 16
 
 
-async def mix_run(dut, name, single):
-    home = HomeConfig(grant_latency=(80, 80), comp_latency=(80, 80), read_latency=(100, 100),
+async def mix_run(dut, name, single, comp_latency=80):
+    home = HomeConfig(grant_latency=(80, 80), comp_latency=(comp_latency, comp_latency),
+                      read_latency=(100, 100),
                       grant_snoop_fraction=SNOOP_OFFERED, grant_snoop_delay=(0, 1),
                       snoop_bound=SNOOP_LIMIT, enforce_snoop_bound=True)
     env = Env(dut, seed=cocotb.RANDOM_SEED, home=home, max_cycles=250_000)
@@ -135,7 +136,8 @@ async def mix_run(dut, name, single):
     snoop_ok = stats["snoop_max"] <= SNOOP_LIMIT
     ok, text = report(name, figure, MIX_TARGET,
                       f"{stats['commits']} lines committed and {env.r_beats} returned in {window} cycles, "
-                      f"{'single-line' if single else '1 to 64 line'} transfers, {stats['snoops']} snoops "
+                      f"{'single-line' if single else '1 to 64 line'} transfers, {comp_latency}-cycle COMP, "
+                      f"{stats['snoops']} snoops "
                       f"of {stats['grants']} grants, longest snoop {stats['snoop_max']} cycles "
                       f"(limit {SNOOP_LIMIT}, {'PASS' if snoop_ok else 'FAIL'})")
     env.log.info(text)

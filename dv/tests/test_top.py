@@ -106,6 +106,7 @@ CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed
 CASES += [("tb_faults", "test_timeout_after_contain_clear", "small", 54)]
 CASES += [("tb_head", "test_head_grant_pair_snoop", build_name, 56)
           for build_name in ("small", "small_no_merge")]
+CASES += [("tb_budget", "test_mix_throughput_single_long_comp", "default", 25)]
 CASES += [("tb_faults", name, build_name, 55) for build_name in ("small", "default") for name in
           ("test_read_waits_across_two_windows", "test_read_waits_across_two_clears")]
 
