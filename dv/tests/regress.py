@@ -24,8 +24,9 @@ TESTS = (("tb_random", "test_random_mixed"),
          ("tb_random", "test_phantom_dirty_lines_random"),
          ("tb_faults", "test_fault_mix"))
 
-CASES = [(module, name, build_name, seed) for build_name in BUILDS for module, name in TESTS
-         for seed in range(FIRST, FIRST + SEEDS)]
+# Seeds run outermost, so a stopped run has covered every build and test alike
+CASES = [(module, name, build_name, seed) for seed in range(FIRST, FIRST + SEEDS)
+         for build_name in BUILDS for module, name in TESTS]
 
 
 @pytest.mark.parametrize("case", CASES, ids=[f"{case[1]}-{case[2]}-{case[3]}" for case in CASES])
