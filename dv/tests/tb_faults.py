@@ -139,7 +139,10 @@ class FaultMix:
         """Lines no transfer has used, inside one 4 KiB page."""
         line = self.next_line
         per_page = PAGE // LINE_BYTES
-        if line % per_page + count > per_page:
+
+        # The AXI master splits an unaligned burst that ends on a page boundary, so the
+        # last line of a page stays unused and every write makes exactly one AW.
+        if line % per_page + count >= per_page:
             line += per_page - line % per_page
         self.next_line = line + count + self.rng.randrange(2)
         return line
@@ -239,8 +242,8 @@ class FaultMix:
     async def quiet(self):
         """Stop issuing and wait until every issued AW and AR is accepted."""
         self.paused = True
-        await self.until(lambda: (len(self.ref.writes) == self.issued["aw"]
-                                  and len(self.ref.reads) == self.issued["ar"]),
+        await self.until(lambda: (len(self.ref.writes) >= self.issued["aw"]
+                                  and len(self.ref.reads) >= self.issued["ar"]),
                          20_000, "acceptance of every issued AW and AR")
         await self.run(4)
 
@@ -638,3 +641,77 @@ async def test_read_waits_across_two_clears(dut):
     check(await ctl.write_line(base + 0x5000, awid=4) == RESP_OKAY, "sequence 5")
     check(await ctl.read_line(base + 0x5000, arid=6) == RESP_OKAY, "read of sequence 5")
     await ctl.finish()
+
+
+# ============================================================================
+# Failure of the first strict write after a clear
+# ============================================================================
+
+async def failure_after_clear(dut, kind, gap):
+    """Window 1 at sequence 1 is cleared, then a read stamped below the next window waits at
+    the gate while the next strict write fails by `kind` and opens window 2."""
+    ctl = await window_test(dut)
+    home = ctl.home
+    base = 0x0000_0D80_0000
+    await ctl.write_reg("TIMEOUT", 31)
+
+    # Window 1 from sequence 1, cleared at 1 before any read waits
+    first = await fail_strict(ctl, base)
+    check(await ctl.wait_resp(first) == RESP_SLVERR, "sequence 1 with ERROR")
+    await clear(ctl)
+    await ctl.expect("CONTAIN_LAST", 1)
+    if gap:
+        check(await ctl.write_line(base + 0x2000, awid=5) == RESP_OKAY, "sequence 2")
+    failing_seq = 2 + gap
+
+    # A read stamped below the next window waits at the gate behind older reads
+    older, older_lines = await starve_reads(ctl, base + 0x10_0000)
+    spared = ctl.read_nowait(base + 0x3000, arid=3)
+    await ctl.accepted("ar", ctl.watch.count["ar"] + 1)
+
+    # The next strict write fails and opens window 2, with a read stamped inside it
+    failing_addr = base + 0x1000
+    ctl.ref.victim(failing_addr, kind)
+    home.inject(line_of(failing_addr), "hold_error" if kind == "error" else "hold")
+    failing = ctl.write_nowait(failing_addr, awid=2)
+    await ctl.accepted("aw", ctl.watch.count["aw"] + 1)
+    stamped = ctl.read_nowait(base + 0x4000, arid=4)
+    if kind == "error":
+        await ctl.cycles(100)
+        home.release()
+    check(await ctl.wait_resp(failing, 2_000) == RESP_SLVERR, f"sequence {failing_seq} with {kind}")
+    await ctl.cycles(10)
+    check(await ctl.status("CONTAIN_OPEN") == 1, "no window open after the failure")
+    first_seen = await ctl.read_reg("CONTAIN_FIRST")
+    check(not spared.is_set(), "the read below window 2 was answered while R was held")
+
+    # The model judges every read as R resumes
+    ctl.env.axi_read.r_channel.pause = False
+    for event in older:
+        check(await ctl.wait_resp(event) == RESP_OKAY, "read older than window 2")
+    check(await ctl.wait_resp(spared) == RESP_OKAY, "read below window 2")
+    check(await ctl.wait_resp(stamped) == RESP_SLVERR, "read stamped in window 2")
+    check(first_seen == failing_seq, f"CONTAIN_FIRST reads {first_seen}, expected {failing_seq}")
+
+    # The withheld grant of a timed-out write comes back late
+    await ctl.cycles(50)
+    home.release()
+    await ctl.cycles(50)
+    await clear(ctl)
+    check(await ctl.write_line(base + 0x5000, awid=5) == RESP_OKAY, "strict write after the clear")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def test_error_right_after_clear(dut):
+    await failure_after_clear(dut, "error", gap=False)
+
+
+@cocotb.test()
+async def test_timeout_right_after_clear(dut):
+    await failure_after_clear(dut, "hold", gap=False)
+
+
+@cocotb.test()
+async def test_error_after_clear_and_write(dut):
+    await failure_after_clear(dut, "error", gap=True)

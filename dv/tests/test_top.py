@@ -104,6 +104,8 @@ CASES = (
 CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed in
           (("small", 51), ("small_no_merge", 52), ("small_no_relaxed", 53))]
 CASES += [("tb_faults", "test_timeout_after_contain_clear", "small", 54)]
+CASES += [("tb_faults", name, build_name, 57) for build_name in ("small", "small_no_merge") for name in
+          ("test_error_right_after_clear", "test_timeout_right_after_clear", "test_error_after_clear_and_write")]
 CASES += [("tb_head", "test_head_grant_pair_snoop", build_name, 56)
           for build_name in ("small", "small_no_merge")]
 CASES += [("tb_budget", "test_mix_throughput_single_long_comp", "default", 25)]
@@ -114,14 +116,16 @@ CASES += [("tb_faults", name, build_name, 55) for build_name in ("small", "defau
 KNOWN_ISSUES = {}
 
 SINGLE_WINDOW = "fails on the single-window RTL"
-TIMEOUT_FIRST = ("CONTAIN_FIRST keeps the first number of the cleared window when a timeout "
-                 "opens the next one")
+REOPENED = ("a failure of the first strict write after a clear reopens the cleared window, so "
+            "CONTAIN_FIRST keeps its first number and a read stamped in it but accepted after the clear fails")
 KNOWN_ISSUES.update({f"{name}-{build_name}-55": SINGLE_WINDOW for build_name in ("small", "default")
                      for name in ("test_read_waits_across_two_windows", "test_read_waits_across_two_clears")})
 KNOWN_ISSUES.update({
-    "test_timeout_after_contain_clear-small-54": TIMEOUT_FIRST,
-    "test_fault_mix-small-51": TIMEOUT_FIRST,
+    "test_timeout_after_contain_clear-small-54": REOPENED,
+    "test_fault_mix-small-51": REOPENED,
 })
+KNOWN_ISSUES.update({f"{name}-{build_name}-57": REOPENED for build_name in ("small", "small_no_merge")
+                     for name in ("test_error_right_after_clear", "test_timeout_right_after_clear")})
 
 
 def file_list(path):
