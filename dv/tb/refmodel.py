@@ -189,7 +189,11 @@ class Containment:
         return [window for window in self.windows if window.last is None]
 
     def holds_write(self, txn):
-        """A strict write younger than the opener and numbered inside a window fails."""
+        """A strict write younger than the opener and numbered inside a window fails.
+
+        Lines of the opener's own write behind its failing line are not counted, so an
+        opener of more than one line is left to the caller.
+        """
         if not txn.strict:
             return None
         for window in self.windows:

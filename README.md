@@ -88,6 +88,7 @@ size). Each performance run covers at least 20,000 lines.
 | reads on 16 IDs, 100-cycle data latency | 0.994 lines per cycle (`test_read_throughput`) | at least 0.85 |
 | 50/50 mix, 1 to 64 full lines per transfer, 6.7% of grants snooped | 1.877 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_bursts`) | at least 1.2, no snoop over 24 cycles |
 | 50/50 mix, single-line transfers, 7.0% of grants snooped | 1.853 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_single`) | at least 1.2, no snoop over 24 cycles |
+| 50/50 mix, single-line transfers, 150-cycle `COMP`, 7.1% of grants snooped | 1.852 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`, run alone) | at least 1.2, no snoop over 24 cycles |
 
 Other results are listed below.
 
@@ -110,7 +111,6 @@ marked in the runners' known-issue lists.
 | full-size timing not shown | `make synth` of the full-size build did not finish (ABC mapping of about 873,000 gates, stopped after over 85 minutes). Only the reduced-size figure above exists, before placement and with paths from the reset synchronizer left to placement. |
 | setup miss in the front end | at reduced size the path from the W skid buffer through WREADY and the W acceptance counter (`w_owed_q`) misses 2.604 ns by 838 ps before placement. The counter should take the AW beat count from a register and precompute both next values, so WREADY only selects between them; this is not done yet. |
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone about 163,000 gates before mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
-| single-line mix with longer `COMP` latency | the B-slot budget case of the design review (single-line writes with a longer `COMP` latency) has no run yet. |
 | unit test `order-random_traffic-101` | it passes every reference check but misses its own coverage goal (2 forced commits where it asks for 5). |
 | CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
 | mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
@@ -119,4 +119,7 @@ marked in the runners' known-issue lists.
 | protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
 | one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
 | rare loss of head protection | when a plain `GRANT` and a `GRANT_DATA` arrive in the same cycle and a snoop meets the delayed `GRANT`, the snoop is answered `CANCELLED` even for the head. The protocol stays correct, at the cost of a re-request. |
+| reads across two windows | `test_read_waits_across_two_windows` and `test_read_waits_across_two_clears` (reduced and full size) fail on the single-window RTL. A read stamped in a cleared window that is still held at the gate when a second window opens, or after a second clear, is answered OKAY. |
+| failure right after a clear | when the first strict write after a clear fails (by `ERROR` or a timeout), the bridge reopens the cleared window instead of opening one at that write's number. CONTAIN_FIRST keeps the old first number, and a read stamped in the cleared window but accepted after the clear is answered SLVERR. `test_error_right_after_clear`, `test_timeout_right_after_clear`, `test_timeout_after_contain_clear` and `test_fault_mix` seed 51 fail on it, while `test_error_after_clear_and_write` (one good strict write between) passes. |
+| fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear, and puts every injected fault on a line of its own, so a clear in the cycle of an AW, a fault on a contained line and a second window under waiting reads are left to the directed tests. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
