@@ -456,10 +456,10 @@ async def test_fault_mix(dut):
     reset_at = rng.randrange(2, steps) if rng.random() < 0.5 else None
     for step in range(steps):
         await mix.run(rng.randint(150, 500))
-        if mix.window_pending:
-            await mix.clear_step()
-        elif step == reset_at:
+        if step == reset_at:
             await mix.reset_step()
+        elif mix.window_pending:
+            await mix.clear_step()
         elif rng.random() < 0.35:
             await mix.quiesce_step()
         await mix.check_log()

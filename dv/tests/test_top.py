@@ -103,8 +103,9 @@ CASES = (
 # Random fault mix, one fixed seed per shipped reduced-size build
 CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed in
           (("small", 51), ("small_no_merge", 52), ("small_no_relaxed", 53))]
-# Seeds from make regress: a reopened window (1007, 1010, 1006) and the AW count of the
-# unaligned write split by the AXI master (1011)
+# Seeds from make regress: a reopened window (small 1007 and 1010, small_no_merge 1006), the
+# AW count of an unaligned write split by the AXI master (small 1011), and a reset in the mix
+# (small_no_relaxed 1010, whose reopened window the earlier reset now avoids)
 REGRESS_SEEDS = (("small", 1007), ("small", 1010), ("small", 1011), ("small_no_merge", 1006),
                  ("small_no_relaxed", 1010))
 CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed in REGRESS_SEEDS]
@@ -131,7 +132,6 @@ KNOWN_ISSUES.update({
     "test_fault_mix-small-1007": REOPENED,
     "test_fault_mix-small-1010": REOPENED,
     "test_fault_mix-small_no_merge-1006": REOPENED,
-    "test_fault_mix-small_no_relaxed-1010": REOPENED,
 })
 KNOWN_ISSUES.update({f"{name}-{build_name}-57": REOPENED for build_name in ("small", "small_no_merge")
                      for name in ("test_error_right_after_clear", "test_timeout_right_after_clear")})
