@@ -2,6 +2,7 @@
 # tb_faults.py : containment windows and a random fault mix
 # ============================================================================
 
+import heapq
 import os
 import random
 
@@ -12,7 +13,7 @@ from cocotbext.axi import AxiBurstType
 
 from env import NODE_ID, Env
 from home import REQ_READ, HomeConfig
-from home_faults import (LOG_TYPE, READ_KINDS, WINDOW_KINDS, WRITE_KINDS, MixHome, MixRefModel,
+from home_faults import (HELD, LOG_TYPE, READ_KINDS, WINDOW_KINDS, WRITE_KINDS, MixHome, MixRefModel,
                          watch_clears)
 from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
@@ -715,3 +716,82 @@ async def test_timeout_right_after_clear(dut):
 @cocotb.test()
 async def test_error_after_clear_and_write(dut):
     await failure_after_clear(dut, "error", gap=True)
+
+
+# ============================================================================
+# Containment meeting a merge in progress
+# ============================================================================
+
+@cocotb.test()
+async def test_contain_meets_merge(dut):
+    ctl = await window_test(dut)
+    check(ctl.env.merge_en, "this test needs the merge engine")
+    home = ctl.home
+    base = 0x0000_0DC0_0000
+
+    # The failing write's ERROR and the partial line's GRANT_DATA are both withheld, then
+    # sent `skew` cycles apart, so containment can meet the merge at every step.
+    for index, skew in enumerate(range(-4, 13)):
+        failed_addr = base + index * 0x2000
+        partial_addr = failed_addr + 0x1000 + 8
+        partial_line = line_of(partial_addr)
+        failing = await fail_strict(ctl, failed_addr, held=True)
+        home.inject(partial_line, "hold")
+        partial = ctl.write_nowait(partial_addr, ctl.data(24), awid=3)
+        await ctl.until(lambda: any(ready >= HELD and addr == partial_line
+                                    for ready, _, addr, _ in home.grant_queue), 300,
+                        f"skew {skew}: request of the partial line")
+        error_tag = ctl.home.tag_of(line_of(failed_addr))
+        await ctl.cycles(10)
+
+        first, second = ("error", "grant") if skew >= 0 else ("grant", "error")
+        for step in (first, second):
+            if step == "error":
+                check(home.release_tag("rspa", error_tag), f"skew {skew}: no withheld ERROR")
+            else:
+                home.grant_queue = [(home.now if addr == partial_line else ready, order, addr, grant)
+                                    for ready, order, addr, grant in home.grant_queue]
+                heapq.heapify(home.grant_queue)
+            if step == first:
+                await ctl.cycles(abs(skew))
+        check(await ctl.wait_resp(failing) == RESP_SLVERR, f"skew {skew}: failing write")
+        check(await ctl.wait_resp(partial) == RESP_SLVERR, f"skew {skew}: partial line in the window")
+        check(not home.commit_of(partial_line), f"skew {skew}: the contained partial line committed")
+        await ctl.cycles(20)
+        await clear(ctl)
+    await ctl.finish()
+
+
+# ============================================================================
+# Partial line snooped after each of several grants
+# ============================================================================
+
+@cocotb.test()
+async def test_partial_regranted_after_snoops(dut):
+    ctl = await open_test(dut, grant_latency=(6, 14), read_latency=(4, 12), comp_latency=(4, 12))
+    check(ctl.env.merge_en, "this test needs the merge engine")
+    home = ctl.home
+    base = 0x0000_0DE0_0000
+
+    # A slow head keeps the partial line behind it from committing, so every snoop cancels
+    for index, delay in enumerate(range(0, 8)):
+        head_addr = base + index * 0x2000
+        partial_addr = head_addr + 0x1000 + 24
+        partial_line = line_of(partial_addr)
+        home.inject(line_of(head_addr), "hold")
+        head = ctl.write_nowait(head_addr, awid=1)
+        partial = ctl.write_nowait(partial_addr, ctl.data(24), awid=2)
+        for grant in range(3):
+            await ctl.until(lambda: ctl.granted(partial_line), 400, f"delay {delay}: grant {grant}")
+            await ctl.cycles(delay)
+            answers = len(home.snoop_responses)
+            home.snoop_line(partial_line)
+            await ctl.until(lambda: len(home.snoop_responses) > answers, 40, "snoop answer")
+            check(home.snoop_responses[-1][2] == 1, f"delay {delay}: a partial line behind the head "
+                                                     f"was not cancelled")
+        await ctl.until(lambda: ctl.granted(partial_line), 400, f"delay {delay}: last grant")
+        home.release()
+        check(await ctl.wait_resp(head) == RESP_OKAY, f"delay {delay}: head")
+        check(await ctl.wait_resp(partial) == RESP_OKAY, f"delay {delay}: partial line")
+        check(len(home.commit_of(partial_line)) == 1, f"delay {delay}: partial line commits")
+    await ctl.finish()

@@ -104,12 +104,15 @@ CASES = (
 CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed in
           (("small", 51), ("small_no_merge", 52), ("small_no_relaxed", 53))]
 # Seeds from make regress: a reopened window (small 1007 and 1010, small_no_merge 1006), the
-# AW count of an unaligned write split by the AXI master (small 1011), and a reset in the mix
-# (small_no_relaxed 1010, whose reopened window the earlier reset now avoids)
-REGRESS_SEEDS = (("small", 1007), ("small", 1010), ("small", 1011), ("small_no_merge", 1006),
-                 ("small_no_relaxed", 1010))
+# AW count of an unaligned write split by the AXI master (small 1011), a merge assertion
+# (small 1015), and a reset in the mix (small_no_relaxed 1010, whose reopened window the earlier
+# reset now avoids)
+REGRESS_SEEDS = (("small", 1007), ("small", 1010), ("small", 1011), ("small", 1015),
+                 ("small_no_merge", 1006), ("small_no_relaxed", 1010))
 CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed in REGRESS_SEEDS]
 CASES += [("tb_faults", "test_timeout_after_contain_clear", "small", 54)]
+CASES += [("tb_faults", "test_contain_meets_merge", "small", 58)]
+CASES += [("tb_faults", "test_partial_regranted_after_snoops", "small", 59)]
 CASES += [("tb_faults", name, build_name, 57) for build_name in ("small", "small_no_merge") for name in
           ("test_error_right_after_clear", "test_timeout_right_after_clear", "test_error_after_clear_and_write")]
 CASES += [("tb_head", "test_head_grant_pair_snoop", build_name, 56)
@@ -131,6 +134,8 @@ KNOWN_ISSUES.update({
     "test_fault_mix-small-51": REOPENED,
     "test_fault_mix-small-1007": REOPENED,
     "test_fault_mix-small-1010": REOPENED,
+    "test_fault_mix-small-1015": ("RTL assertion a_merge_done_expected in the ordering engine when a strict "
+                                  "partial line gets its third GRANT_DATA after two snoop cancels; not reduced"),
     "test_fault_mix-small_no_merge-1006": REOPENED,
 })
 KNOWN_ISSUES.update({f"{name}-{build_name}-57": REOPENED for build_name in ("small", "small_no_merge")
