@@ -14,20 +14,19 @@ in it and were given only the requirements and the plan. Each finding below
 comes with a failing case. Severity is high where the case loses or corrupts
 data, hangs the bridge or misses a target, and medium otherwise. The protocol
 models are described in section 12 of the interface specification, and
-every model configuration named below passes ``make model``. Tests marked
-planned do not exist yet, because their traces need a second bridge.
+every model configuration named below passes ``make model``.
 
 === ============================================================================================================================================================================================================================== ======== ================================================================================================================================================================= ================================================================================================================================
 No. Failing case                                                                                                                                                                                                                   Severity Fix                                                                                                                                                               Covered by
 === ============================================================================================================================================================================================================================== ======== ================================================================================================================================================================= ================================================================================================================================
 1   A same-line write starts its lookup, and the older record's ``COMP`` frees that record in the second lookup cycle. The new write waits behind a record that is gone, and the strict stream stops.                              high     The lookup bypass also drops a hit on a record that ends or is reallocated during the lookup.                                                                     pipeline model, test_same_line_write_meets_comp, test_lookup_hit_ends_in_second_cycle
 2   The home drops a core's dirty data when it grants ``GRANT_FULL``. A snoop then cancels the grant, and the next reader gets stale memory.                                                                                       high     The home makes its copy current before any grant and changes the line only by the bytes of a ``COMMIT``.                                                          message model msg_snoop (no lost dirty data), test_phantom_dirty_lines_random
-3   Two bridges each hold one of the two home resources with a younger write, and both heads are retried. No grant ever ends, so no credit grant is sent.                                                                          high     A home with a retried request waiting and no free resource snoops a granted line to reclaim one and keeps it for the credit grant.                                message model msg_retry (deadlock), test_head_retry_resource_reclaim (one bridge); the two-bridge case is the model's only
+3   Two bridges each hold one of the two home resources with a younger write, and both heads are retried. No grant ever ends, so no credit grant is sent.                                                                          high     A home with a retried request waiting and no free resource snoops a granted line to reclaim one and keeps it for the credit grant.                                message model msg_retry (deadlock), test_head_retry_resource_reclaim, test_both_heads_retried_resources_held
 4   A cancelled grant's re-request on REQ.W reaches the home before ``CANCELLED`` on RSP.S. The home grants again and then applies the cancel, which leaves two owners.                                                            medium   The home holds a bridge's request for a line until that bridge's ``SNP_RSP`` for the line has arrived.                                                            message model msg_snoop (one live grant per line), test_snoop_rsps_starved, test_rerequest_overtakes_cancelled
 5   An all-zero-mask write retires at once and wakes a third write to the same line, whose request overtakes the first write's ``COMMIT``.                                                                                         medium   A line that retires without fabric traffic ends only once its predecessor has ended.                                                                              test_full_empty_full_same_line
 6   A write gets ``ERROR`` or passes the retry limit, no ``COMP`` comes, and the next write to the line waits forever. Freeing the record at tracker retirement is wrong too, because a late grant can still arrive.               high     A record ends only on the listed ending events, never on tracker retirement.                                                                                      message model msg_retry and msg_fault (deadlock, drained state reachable), test_error_then_same_line_write
 7   Data write D fails, software clears containment, and flag write F, accepted before the clear, then commits OKAY. The flag is visible without its data.                                                                         high     Containment is a window of strict sequence numbers, kept in the ordering engine.                                                                                  message model msg_fault (containment clear), test_contain_clear_with_writes_waiting
-8   Containment wants to cancel a granted line while REQ.W has no credits, and a snoop arrives. ``CANCELLED`` followed by ``CANCEL`` releases the grant twice, and ``RELEASED`` makes the home wait for a commit that never comes. medium   A snoop drops a ``CANCEL`` not yet presented and answers ``CANCELLED``.    ``RELEASED`` makes the home wait for the ``COMMIT`` or ``CANCEL`` that ends the grant. message model msg_fault (unexpected CANCELLED), test_snoop_meets_queued_cancel, planned: test_snoop_drops_queued_cancel
+8   Containment wants to cancel a granted line while REQ.W has no credits, and a snoop arrives. ``CANCELLED`` followed by ``CANCEL`` releases the grant twice, and ``RELEASED`` makes the home wait for a commit that never comes. medium   A snoop drops a ``CANCEL`` not yet presented and answers ``CANCELLED``.    ``RELEASED`` makes the home wait for the ``COMMIT`` or ``CANCEL`` that ends the grant. message model msg_fault (unexpected CANCELLED), test_snoop_meets_queued_cancel, test_snoop_drops_queued_cancel
 9   A FIXED strict burst is answered without making a line, its sequence number never retires, and a read behind it waits forever.                                                                                                 medium   A rejected burst makes one zero-mask line with the error and last flags.                                                                                          test_fixed_write_then_read
 10  A timed-out record keeps its links, and a late ``ERROR`` or ``COMP`` changes a B slot that a new transaction has taken.                                                                                                        medium   A timed-out record becomes an orphan without tracker or B-slot links. A timed-out read tracker stays allocated until its late response.                           message model msg_fault (timeout with late responses), test_late_response_after_timeout
 11  Single-line reads behind single-line strict writes wait about 90 cycles each, and a 32-entry AR queue caps the mix at 0.96 lines per cycle.                                                                                    high     The AR queue holds 128 entries in a RAM.                                                                                                                          test_mix_throughput_single (make test)
@@ -49,6 +48,40 @@ No. Failing case                                                                
 16  A relaxed data write fails and a strict flag write behind it commits OKAY, because only strict failures opened containment.                             high     Every failed line opens containment. A failed relaxed line retires only as the head and opens the window at the committed strict sequence plus one.        message model msg_fault (second write of bridge 0 relaxed), test_relaxed_fail_then_strict_flag
 17  The home granted a line without invalidating a core's shared copy. The core then reads the new flag from the home and the stale data from its own copy. high     Before any grant the home invalidates every other copy. The ``COMMIT`` messages of one bridge become visible in DAT.O order.                               message model msg_snoop (no stale shared copy, strict order at the home), home model check (not visible at the bridge ports), test_two_commits_queued_on_dato
 18  One side leaves reset earlier and returns its initial credits while the other side is still in reset. The credits are lost and the lane never sends.    high     Initial credits are returned only after the peer's ``fab_link_active`` is seen.                                                                            test_reset_skew_home_late, test_reset_skew_link_late, test_reset_skew_home_first
-19  A retried write is failed by containment, and its record waits for a credit grant that it will never use, so it never ends.                             high     A failed line with no grant and no request outstanding ends after its predecessor. A retried failed line spends its reissue and cancels the grant.         message model msg_retry (deadlock with containment), planned: test_contained_retry_ends_record
+19  A retried write is failed by containment, and its record waits for a credit grant that it will never use, so it never ends.                             high     A failed line with no grant and no request outstanding ends after its predecessor. A retried failed line spends its reissue and cancels the grant.         message model msg_retry (deadlock with containment), test_contained_retry_ends_record
 20  After the containment clear, every read fails until a new strict write arrives, because its stamp equals the last number of the window.                 medium   Each AR records a 1-bit epoch at acceptance, and the closed window fails only reads of the epoch before the clear.                                         message model msg_fault (read after clear), test_read_after_contain_clear
 === ======================================================================================================================================================= ======== ========================================================================================================================================================== ================================================================================================================================================================
+
+3. Architecture Changes
+=======================
+
+The changes below were made after both reviews. Each row gives the case that
+led to the change, and the runs that show the strict stream unchanged. The
+cell counts come from ``make age-area``, a generic Yosys mapping of the age
+matrix alone at 128 entries, run on the revision before and after the change.
+
+=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
+No. Case                                                                                                                                                                                                              Severity Fix or decision                                                                                                                                                                                                                                                             Covered by
+=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
+21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells. decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells. make formal, dv/unit order tests, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (reduced sizes), test_write_throughput (make test), make age-area
+=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
+
+The changes to the snoop unit are listed below.
+
+=== ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
+No. Failing case                                                                                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                                Covered by
+=== ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
+23  The head's ``GRANT`` and a younger line's ``GRANT_DATA`` arrive in one cycle, and another ``GRANT_DATA`` follows in the next. ``GRANT_DATA`` holds the one grant port into the ordering engine, so a snoop that arrived with the head's ``GRANT`` is decided while that grant still waits, and is answered ``CANCELLED``. high     A grant still waiting when the snoop decision meets its record travels with the snoop query, and the ordering engine counts it as granted. The head is forced to commit and answers ``RELEASED``. Only the record's own ``GRANT_DATA`` still takes the grant port. test_head_grant_pair_snoop, unit test head_grant_pair_snoop, assertion a_head_snoop_not_cancelled
+24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                               medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                          snoop bound proof of ``make formal``, assertion a_slot_bound
+=== ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
+
+4. Implementation Findings
+==========================
+
+Findings made during implementation, with their fixes, are listed below.
+
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+No. Failing case                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                     Covered by
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+22  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires. medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts. test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
