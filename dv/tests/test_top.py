@@ -128,6 +128,9 @@ CASES += [("tb_head", "test_head_grant_pair_snoop", build_name, 56)
 CASES += [("tb_budget", "test_mix_throughput_single_long_comp", "default", 25)]
 CASES += [("tb_faults", name, build_name, 55) for build_name in ("small", "default") for name in
           ("test_read_waits_across_two_windows", "test_read_waits_across_two_clears")]
+CASES += [("tb_review", name, "small", 61) for name in
+          ("test_read_held_across_three_clears", "test_read_waits_across_sequence_wrap",
+           "test_failure_while_window_open", "test_error_after_clear")]
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {}

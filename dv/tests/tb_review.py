@@ -1,0 +1,356 @@
+# ============================================================================
+# tb_review.py : containment windows meeting queued reads and clears
+# ============================================================================
+
+from collections import deque
+
+import cocotb
+
+from home_faults import MixRefModel, watch_clears
+from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR
+from regs import HDR
+from tb_control import FAST_HOME, check, line_of, open_test, response
+from tb_faults import CLEAR, PAGE, fail_strict, reads_sent, starve_reads
+
+# Strict sequence numbers wrap at the width of the CONTAIN_FIRST field
+SEQ_SPACE = (HDR["CONTAIN_FIRST_FIRST_MASK"] >> HDR["CONTAIN_FIRST_FIRST_SHIFT"]) + 1
+SEQ_MASK = SEQ_SPACE - 1
+
+# Reads of one long burst keep later ARs behind it in the AR queue
+LONG_BURST_LINES = PAGE // LINE_BYTES
+
+
+# ============================================================================
+# Model and bench
+# ============================================================================
+
+class FirstWindowOnly(Containment):
+    """Windows where a failure while a window is open opens no new one."""
+
+    def open(self, first, opener):
+        if self.open_windows():
+            return None
+        return super().open(first, opener)
+
+
+class FirstWindowRefModel(MixRefModel):
+    def __init__(self, relaxed_en=True, merge_en=True):
+        super().__init__(relaxed_en=relaxed_en, merge_en=merge_en)
+        self.contain = FirstWindowOnly()
+
+
+async def review_test(dut, model=MixRefModel, max_cycles=40_000):
+    ctl = await open_test(dut, max_cycles=max_cycles, **FAST_HOME)
+    env = ctl.env
+    env.ref = model(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
+    env.home.ref = env.ref
+    ctl.clears = []
+    watch_clears(env, ctl.clears)
+    await ctl.write_reg("TIMEOUT", 0)
+    return ctl
+
+
+async def clear(ctl, last):
+    """Clear containment and check that the model closed a window at `last`."""
+    count = len(ctl.clears)
+    await ctl.write_reg("CTRL", CLEAR)
+    await ctl.cycles(2)
+    check(len(ctl.clears) == count + 1, "the monitor saw no clear complete on APB")
+    closed = ctl.clears[-1][1]
+    check(closed and closed[-1].last == last, f"model closed {closed}, expected a window up to {last}")
+    check(await ctl.status("CONTAIN_OPEN") == 0, f"CONTAIN_OPEN set after the clear at {last}")
+    await ctl.expect("CONTAIN_LAST", last & SEQ_MASK)
+
+
+async def window_open(ctl, limit=200):
+    """Wait for CONTAIN_OPEN and check CONTAIN_FIRST against the model's latest window."""
+    for _ in range(limit):
+        if await ctl.status("CONTAIN_OPEN"):
+            break
+        await ctl.cycles(10)
+    else:
+        raise AssertionError("CONTAIN_OPEN never set after the failing write")
+    windows = ctl.ref.contain.open_windows()
+    check(len(windows) == 1, f"the model holds open windows {windows}")
+    await ctl.expect("CONTAIN_FIRST", windows[0].first & SEQ_MASK)
+
+
+async def accept_read(ctl, addr, arid, stamp, length=LINE_BYTES, limit=200):
+    """Issue a read, wait for its AR and check the stamp the model gave it."""
+    event = ctl.read_nowait(addr, length, arid=arid)
+    await ctl.accepted("ar", ctl.watch.count["ar"] + 1, limit=limit)
+    txn = ctl.ref.reads[-1]
+    check(txn.stamp == stamp, f"{txn} stamped {txn.stamp}, the case needs {stamp}")
+    return event, txn
+
+
+async def older_reads(ctl, base):
+    """Reads that fill every read tracker while R is held, each expected OKAY."""
+    first = len(ctl.ref.reads)
+    older, lines = await starve_reads(ctl, base)
+    reads = [(event, ctl.ref.reads[first + index], RESP_OKAY, f"older read {index}")
+             for index, event in enumerate(older)]
+    return reads, lines
+
+
+def expected_read(ctl, txn):
+    return RESP_SLVERR if ctl.ref.read_contained(txn) else RESP_OKAY
+
+
+async def release_reads(ctl, reads, limit=5_000):
+    """Let R flow and check every read against the model and the case."""
+    ctl.env.axi_read.r_channel.pause = False
+    for event, txn, want, what in reads:
+        check(expected_read(ctl, txn) == want,
+              f"{what}: the model expects {expected_read(ctl, txn)}, the case {want}")
+        seen = await ctl.wait_resp(event, limit, what)
+        check(seen == want, f"{what}: RRESP {seen}, expected {want}")
+
+
+async def expect_writes(ctl, writes, limit=5_000):
+    for seq, (event, want) in writes.items():
+        seen = await ctl.wait_resp(event, limit, f"B of strict write {seq}")
+        check(seen == want, f"strict write {seq}: BRESP {seen}, expected {want}")
+
+
+# ============================================================================
+# Read held at the gate across three clears
+# ============================================================================
+
+@cocotb.test()
+async def test_read_held_across_three_clears(dut):
+    ctl = await review_test(dut)
+    base = 0x0000_0A80_0000
+    writes = {}
+
+    def strict(seq, want=RESP_SLVERR):
+        writes[seq] = (ctl.write_nowait(base + seq * PAGE, awid=2), want)
+
+    async def failing(seq):
+        writes[seq] = (await fail_strict(ctl, base + seq * PAGE), RESP_SLVERR)
+
+    # R held, older reads fill every read tracker, so later reads wait in the AR queue
+    reads, older_lines = await older_reads(ctl, base + 0x40_0000)
+
+    # Strict writes 1 to 10, line 3 gets ERROR and opens window 1 at 3
+    aw = ctl.watch.count["aw"]
+    for seq in range(1, 11):
+        if seq == 3:
+            await failing(seq)
+        else:
+            strict(seq, RESP_OKAY if seq < 3 else RESP_SLVERR)
+    await ctl.accepted("aw", aw + 10)
+    await window_open(ctl)
+
+    # Read A stamped 10, then clear 1 at 10
+    a_event, a_txn = await accept_read(ctl, base + 1 * PAGE, arid=3, stamp=10)
+    await clear(ctl, 10)
+
+    # Read X stamped 10 after clear 1, long enough to stall the line split later
+    x_addr = base + 0x80_0000
+    x_lines = {line_of(x_addr) + index for index in range(LONG_BURST_LINES)}
+    x_event, x_txn = await accept_read(ctl, x_addr, arid=4, stamp=10, length=PAGE)
+
+    # Strict writes 11 and 12, read B stamped 12, line 11 gets ERROR and opens window 2 at 11
+    aw = ctl.watch.count["aw"]
+    await failing(11)
+    strict(12)
+    await ctl.accepted("aw", aw + 2)
+    b_event, b_txn = await accept_read(ctl, base + 2 * PAGE, arid=5, stamp=12)
+    await window_open(ctl)
+
+    # Clear 2 at 12, then line 13 gets ERROR, opening window 3 at 13, and clear 3 at 13
+    await clear(ctl, 12)
+    aw = ctl.watch.count["aw"]
+    await failing(13)
+    await ctl.accepted("aw", aw + 1)
+    await window_open(ctl)
+    await clear(ctl, 13)
+    check(reads_sent(ctl, older_lines) < len(older_lines),
+          "the older reads no longer fill the trackers, so read A may have passed the gate")
+    check(not reads_sent(ctl, x_lines), "read X was sent while read A should still be queued")
+
+    # R flows until X reaches the fabric, which puts A past the gate, then stops again
+    ctl.env.axi_read.r_channel.pause = False
+    await ctl.until(lambda: reads_sent(ctl, x_lines) > 0, 5_000, "first READ of read X")
+    ctl.env.axi_read.r_channel.pause = True
+    await ctl.cycles(40)
+
+    # Read D stamped 13 after clear 3, while B still waits behind X
+    d_event, d_txn = await accept_read(ctl, base + 2 * PAGE, arid=6, stamp=13, limit=2_000)
+    check(reads_sent(ctl, x_lines) < len(x_lines),
+          "read X reached the fabric whole, so read B may have passed the gate")
+
+    # Line 14 gets ERROR, window 4 opens at 14, clear 4 at 14
+    aw = ctl.watch.count["aw"]
+    await failing(14)
+    await ctl.accepted("aw", aw + 1)
+    await window_open(ctl)
+    await clear(ctl, 14)
+    check(reads_sent(ctl, x_lines) < len(x_lines),
+          "read X reached the fabric whole before clear 4, so read B may have passed the gate")
+    check(not b_event.is_set(), "read B answered while R was held")
+
+    # Outcomes
+    reads += [(a_event, a_txn, RESP_SLVERR, "read A stamped 10, accepted before clear 1"),
+              (x_event, x_txn, RESP_OKAY, "read X stamped 10, accepted after clear 1"),
+              (b_event, b_txn, RESP_SLVERR, "read B stamped 12, accepted before clear 2"),
+              (d_event, d_txn, RESP_OKAY, "read D stamped 13, accepted after clear 3")]
+    await release_reads(ctl, reads)
+    await expect_writes(ctl, writes)
+
+    # Traffic after the last clear
+    check(await ctl.write_line(base + 15 * PAGE, awid=2) == RESP_OKAY, "strict write 15")
+    check(await ctl.read_line(base + 15 * PAGE, arid=3) == RESP_OKAY, "read of strict write 15")
+    await ctl.finish()
+
+
+# ============================================================================
+# Read waiting while the strict sequence passes half its range
+# ============================================================================
+
+@cocotb.test()
+async def test_read_waits_across_sequence_wrap(dut):
+    ctl = await review_test(dut, max_cycles=400_000)
+    base = 0x0000_0B00_0000
+    bulk_base = 0x0001_0000_0000
+
+    # Strict writes 1 and 2 commit, then reads stamped 2 are ordered but queued behind older reads
+    check(await ctl.write_line(base, awid=2) == RESP_OKAY, "strict write 1")
+    check(await ctl.write_line(base + PAGE, awid=2) == RESP_OKAY, "strict write 2")
+    reads, older_lines = await older_reads(ctl, base + 0x40_0000)
+    stamp = 2
+    for index, addr in enumerate((base, base + PAGE, base + 2 * PAGE)):
+        event, txn = await accept_read(ctl, addr, arid=3 + index, stamp=stamp)
+        reads.append((event, txn, RESP_OKAY, f"queued read {index} stamped {stamp}"))
+
+    # More strict writes commit than half the sequence range
+    count = SEQ_SPACE // 2 + 1
+    pending = deque()
+    for index in range(count):
+        while len(pending) >= 64:
+            event = pending.popleft()
+            seen = await ctl.wait_resp(event, 2_000, "B of a bulk write")
+            check(seen == RESP_OKAY, f"bulk write: BRESP {seen}")
+        pending.append(ctl.write_nowait(bulk_base + index * LINE_BYTES, awid=index % 8))
+    while pending:
+        seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a bulk write")
+        check(seen == RESP_OKAY, f"bulk write: BRESP {seen}")
+    committed = stamp + count
+    check(len(ctl.ref.strict_txns) == committed, f"{len(ctl.ref.strict_txns)} strict writes, "
+                                                 f"expected {committed}")
+    check(reads_sent(ctl, older_lines) < len(older_lines),
+          "the older reads no longer fill the trackers, so the queued reads may have passed the gate")
+
+    # A later strict write fails and opens a window above every queued stamp
+    failing = await fail_strict(ctl, base + 3 * PAGE)
+    check(await ctl.wait_resp(failing) == RESP_SLVERR, f"strict write {committed + 1} with ERROR")
+    await window_open(ctl)
+
+    # R flows, and the queued reads must pass the gate with OKAY
+    await release_reads(ctl, reads, limit=10_000)
+    await clear(ctl, committed + 1)
+    check(await ctl.write_line(base + 4 * PAGE, awid=2) == RESP_OKAY, "strict write after the clear")
+    check(await ctl.read_line(base + 4 * PAGE, arid=3) == RESP_OKAY, "read after the clear")
+    await ctl.finish()
+
+
+# ============================================================================
+# Failure while a window is open, and errors after a clear
+# ============================================================================
+
+@cocotb.test()
+async def test_failure_while_window_open(dut):
+    # Rule tested: a failure while a window is open opens no new window, and a clear closes every window
+    ctl = await review_test(dut, model=FirstWindowRefModel)
+    check(ctl.env.relaxed_en, "this test needs relaxed ordering")
+    base = 0x0000_0B80_0000
+    writes = {}
+
+    # Reads wait at the gate behind older reads while R is held
+    reads, older_lines = await older_reads(ctl, base + 0x40_0000)
+
+    # Strict writes 1 to 8, line 5 gets ERROR and opens the window at 5
+    aw = ctl.watch.count["aw"]
+    for seq in range(1, 9):
+        addr = base + seq * PAGE
+        if seq == 5:
+            writes[seq] = (await fail_strict(ctl, addr), RESP_SLVERR)
+        else:
+            writes[seq] = (ctl.write_nowait(addr, awid=2), RESP_OKAY if seq < 5 else RESP_SLVERR)
+    await ctl.accepted("aw", aw + 8)
+    event, txn = await accept_read(ctl, base + 1 * PAGE, arid=3, stamp=8)
+    reads.append((event, txn, RESP_SLVERR, "read stamped 8 in the window"))
+
+    # A relaxed write gets ERROR and fails as the head while the window is open
+    relaxed_addr = base + 0x20 * PAGE
+    ctl.ref.victim(relaxed_addr, "error")
+    ctl.home.inject(line_of(relaxed_addr), "error")
+    aw = ctl.watch.count["aw"]
+    relaxed = ctl.write_nowait(relaxed_addr, awid=3, relaxed=True)
+    await ctl.accepted("aw", aw + 1)
+    for seq in (9, 10):
+        writes[seq] = (ctl.write_nowait(base + seq * PAGE, awid=2), RESP_SLVERR)
+    await ctl.accepted("aw", aw + 3)
+    check(await ctl.wait_resp(relaxed) == RESP_SLVERR, "relaxed write with ERROR")
+    await expect_writes(ctl, writes)
+    await window_open(ctl)
+
+    # One clear at 10 closes every window
+    await clear(ctl, 10)
+    event, txn = await accept_read(ctl, base + 4 * PAGE, arid=4, stamp=10)
+    reads.append((event, txn, RESP_OKAY, "read stamped 10 after the clear"))
+    later = ctl.write_nowait(base + 11 * PAGE, awid=2)
+    await release_reads(ctl, reads)
+    check(await ctl.wait_resp(later) == RESP_OKAY, "strict write 11 after the clear")
+    check(await ctl.read_line(base + 11 * PAGE, arid=4) == RESP_OKAY, "read of strict write 11")
+    check(await ctl.status("CONTAIN_OPEN") == 0, "CONTAIN_OPEN set after the clear")
+    await ctl.finish()
+
+
+@cocotb.test()
+async def test_error_after_clear(dut):
+    # Rule tested: a line of a closed window whose request ends by ERROR opens no window
+    ctl = await review_test(dut, model=FirstWindowRefModel)
+    home = ctl.home
+    base = 0x0000_0C00_0000
+    writes = {}
+
+    # Strict writes 1 and 2 commit, 3 to 10 get ERROR, every ERROR withheld at first
+    for seq in (1, 2):
+        check(await ctl.write_line(base + seq * PAGE, awid=2) == RESP_OKAY, f"strict write {seq}")
+    aw = ctl.watch.count["aw"]
+    for seq in range(3, 11):
+        writes[seq] = (await fail_strict(ctl, base + seq * PAGE, held=True), RESP_SLVERR)
+    await ctl.accepted("aw", aw + 8)
+    await ctl.until(lambda: len(home.held) == 8, 400, "requests of lines 3 to 10 at the home")
+
+    # Lines 3 to 5 end by ERROR, which opens the window at 3
+    for seq in (3, 4, 5):
+        check(home.release_tag("rspa", home.tag_of(line_of(base + seq * PAGE))),
+              f"no withheld ERROR for line {seq}")
+    await expect_writes(ctl, {seq: writes[seq] for seq in (3, 4, 5)})
+    await window_open(ctl)
+    check(not any(writes[seq][0].is_set() for seq in range(6, 11)), "lines 6 to 10 retired early")
+
+    # Clear at 10 while lines 6 to 10 wait for their answers
+    await clear(ctl, 10)
+    event, txn = await accept_read(ctl, base + 2 * PAGE, arid=3, stamp=10)
+    later = ctl.write_nowait(base + 11 * PAGE, awid=2)
+    await ctl.cycles(50)
+
+    # Their ERRORs arrive after the clear
+    check(home.release() == 5, "lines 6 to 10 had no withheld ERROR")
+    await expect_writes(ctl, {seq: writes[seq] for seq in range(6, 11)})
+    await ctl.cycles(20)
+    check(await ctl.status("CONTAIN_OPEN") == 0, "a window opened after the clear")
+    windows = ctl.ref.contain.windows
+    check(len(windows) == 1 and (windows[0].first, windows[0].last) == (3, 10),
+          f"the model holds windows {windows}")
+    await ctl.expect("CONTAIN_FIRST", 3)
+    await ctl.expect("CONTAIN_LAST", 10)
+    check(expected_read(ctl, txn) == RESP_OKAY, "the model contains the read stamped 10")
+    check(await ctl.wait_resp(event) == RESP_OKAY, "read stamped 10, accepted after the clear")
+    check(await ctl.wait_resp(later) == RESP_OKAY, "strict write 11 after the clear")
+    check(await ctl.read_line(base + 11 * PAGE, arid=4) == RESP_OKAY, "read of strict write 11")
+    await ctl.finish()
