@@ -2,6 +2,7 @@
 # tb_review.py : containment windows meeting queued reads and clears
 # ============================================================================
 
+import warnings
 from collections import deque
 
 import cocotb
@@ -45,9 +46,33 @@ async def review_test(dut, model=MixRefModel, max_cycles=40_000):
     env.ref = model(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
     env.home.ref = env.ref
     ctl.clears = []
+    ctl.mismatches = []
     watch_clears(env, ctl.clears)
     await ctl.write_reg("TIMEOUT", 0)
     return ctl
+
+
+def note(ctl, message):
+    """A register mismatch fails the test at its end, so the AXI outcomes are still checked."""
+    message = f"cycle {ctl.env.cycle}: {message}"
+    ctl.env.log.error(message)
+    ctl.mismatches.append(message)
+
+
+async def expect_register(ctl, name, value):
+    seen = await ctl.read_reg(name)
+    if seen != value:
+        note(ctl, f"{name} reads {seen}, expected {value}")
+
+
+async def expect_closed(ctl, what):
+    if await ctl.status("CONTAIN_OPEN"):
+        note(ctl, f"CONTAIN_OPEN set {what}")
+
+
+async def finish(ctl):
+    await ctl.finish()
+    check(not ctl.mismatches, "; ".join(ctl.mismatches))
 
 
 async def clear(ctl, last):
@@ -58,8 +83,8 @@ async def clear(ctl, last):
     check(len(ctl.clears) == count + 1, "the monitor saw no clear complete on APB")
     closed = ctl.clears[-1][1]
     check(closed and closed[-1].last == last, f"model closed {closed}, expected a window up to {last}")
-    check(await ctl.status("CONTAIN_OPEN") == 0, f"CONTAIN_OPEN set after the clear at {last}")
-    await ctl.expect("CONTAIN_LAST", last & SEQ_MASK)
+    await expect_closed(ctl, f"after the clear at {last}")
+    await expect_register(ctl, "CONTAIN_LAST", last & SEQ_MASK)
 
 
 async def window_open(ctl, limit=200):
@@ -72,7 +97,7 @@ async def window_open(ctl, limit=200):
         raise AssertionError("CONTAIN_OPEN never set after the failing write")
     windows = ctl.ref.contain.open_windows()
     check(len(windows) == 1, f"the model holds open windows {windows}")
-    await ctl.expect("CONTAIN_FIRST", windows[0].first & SEQ_MASK)
+    await expect_register(ctl, "CONTAIN_FIRST", windows[0].first & SEQ_MASK)
 
 
 async def accept_read(ctl, addr, arid, stamp, length=LINE_BYTES, limit=200):
@@ -202,7 +227,7 @@ async def test_read_held_across_three_clears(dut):
     # Traffic after the last clear
     check(await ctl.write_line(base + 15 * PAGE, awid=2) == RESP_OKAY, "strict write 15")
     check(await ctl.read_line(base + 15 * PAGE, arid=3) == RESP_OKAY, "read of strict write 15")
-    await ctl.finish()
+    await finish(ctl)
 
 
 # ============================================================================
@@ -225,17 +250,19 @@ async def test_read_waits_across_sequence_wrap(dut):
         reads.append((event, txn, RESP_OKAY, f"queued read {index} stamped {stamp}"))
 
     # More strict writes commit than half the sequence range
+    # The AXI master warns of a deprecated field on every write, which would bury the log.
     count = SEQ_SPACE // 2 + 1
     pending = deque()
-    for index in range(count):
-        while len(pending) >= 64:
-            event = pending.popleft()
-            seen = await ctl.wait_resp(event, 2_000, "B of a bulk write")
+    with warnings.catch_warnings():
+        warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\.axi")
+        for index in range(count):
+            while len(pending) >= 64:
+                seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a bulk write")
+                check(seen == RESP_OKAY, f"bulk write: BRESP {seen}")
+            pending.append(ctl.write_nowait(bulk_base + index * LINE_BYTES, awid=index % 8))
+        while pending:
+            seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a bulk write")
             check(seen == RESP_OKAY, f"bulk write: BRESP {seen}")
-        pending.append(ctl.write_nowait(bulk_base + index * LINE_BYTES, awid=index % 8))
-    while pending:
-        seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a bulk write")
-        check(seen == RESP_OKAY, f"bulk write: BRESP {seen}")
     committed = stamp + count
     check(len(ctl.ref.strict_txns) == committed, f"{len(ctl.ref.strict_txns)} strict writes, "
                                                  f"expected {committed}")
@@ -252,7 +279,7 @@ async def test_read_waits_across_sequence_wrap(dut):
     await clear(ctl, committed + 1)
     check(await ctl.write_line(base + 4 * PAGE, awid=2) == RESP_OKAY, "strict write after the clear")
     check(await ctl.read_line(base + 4 * PAGE, arid=3) == RESP_OKAY, "read after the clear")
-    await ctl.finish()
+    await finish(ctl)
 
 
 # ============================================================================
@@ -304,8 +331,8 @@ async def test_failure_while_window_open(dut):
     await release_reads(ctl, reads)
     check(await ctl.wait_resp(later) == RESP_OKAY, "strict write 11 after the clear")
     check(await ctl.read_line(base + 11 * PAGE, arid=4) == RESP_OKAY, "read of strict write 11")
-    check(await ctl.status("CONTAIN_OPEN") == 0, "CONTAIN_OPEN set after the clear")
-    await ctl.finish()
+    await expect_closed(ctl, "after strict write 11")
+    await finish(ctl)
 
 
 @cocotb.test()
@@ -343,14 +370,14 @@ async def test_error_after_clear(dut):
     check(home.release() == 5, "lines 6 to 10 had no withheld ERROR")
     await expect_writes(ctl, {seq: writes[seq] for seq in range(6, 11)})
     await ctl.cycles(20)
-    check(await ctl.status("CONTAIN_OPEN") == 0, "a window opened after the clear")
+    await expect_closed(ctl, "after the ERRORs of lines 6 to 10")
     windows = ctl.ref.contain.windows
     check(len(windows) == 1 and (windows[0].first, windows[0].last) == (3, 10),
           f"the model holds windows {windows}")
-    await ctl.expect("CONTAIN_FIRST", 3)
-    await ctl.expect("CONTAIN_LAST", 10)
+    await expect_register(ctl, "CONTAIN_FIRST", 3)
+    await expect_register(ctl, "CONTAIN_LAST", 10)
     check(expected_read(ctl, txn) == RESP_OKAY, "the model contains the read stamped 10")
     check(await ctl.wait_resp(event) == RESP_OKAY, "read stamped 10, accepted after the clear")
     check(await ctl.wait_resp(later) == RESP_OKAY, "strict write 11 after the clear")
     check(await ctl.read_line(base + 11 * PAGE, arid=4) == RESP_OKAY, "read of strict write 11")
-    await ctl.finish()
+    await finish(ctl)
