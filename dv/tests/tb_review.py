@@ -10,7 +10,7 @@ import cocotb
 from home_faults import MixRefModel, watch_clears
 from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
-from tb_control import FAST_HOME, check, line_of, open_test, response
+from tb_control import FAST_HOME, check, line_of, open_test
 from tb_faults import CLEAR, PAGE, fail_strict, reads_sent, starve_reads
 
 # Strict sequence numbers wrap at the width of the CONTAIN_FIRST field
@@ -171,10 +171,16 @@ async def test_read_held_across_three_clears(dut):
     a_event, a_txn = await accept_read(ctl, base + 1 * PAGE, arid=3, stamp=10)
     await clear(ctl, 10)
 
-    # Read X stamped 10 after clear 1, long enough to stall the line split later
+    # Reads X, Y and Z stamped 10 after clear 1. X is long enough to stall the line split
+    # later, and Y and Z then keep B away from the head of the AR queue.
     x_addr = base + 0x80_0000
     x_lines = {line_of(x_addr) + index for index in range(LONG_BURST_LINES)}
     x_event, x_txn = await accept_read(ctl, x_addr, arid=4, stamp=10, length=PAGE)
+    padding = []
+    for index, name in ((1, "Y"), (2, "Z")):
+        event, txn = await accept_read(ctl, x_addr + index * PAGE, arid=4, stamp=10)
+        padding.append((event, txn, RESP_OKAY, f"read {name} stamped 10, accepted after clear 1"))
+    padding_lines = {line_of(x_addr + index * PAGE) for index in (1, 2)}
 
     # Strict writes 11 and 12, read B stamped 12, line 11 gets ERROR and opens window 2 at 11
     aw = ctl.watch.count["aw"]
@@ -201,10 +207,10 @@ async def test_read_held_across_three_clears(dut):
     ctl.env.axi_read.r_channel.pause = True
     await ctl.cycles(40)
 
-    # Read D stamped 13 after clear 3, while B still waits behind X
+    # Read D stamped 13 after clear 3, while B still waits behind X, Y and Z
     d_event, d_txn = await accept_read(ctl, base + 2 * PAGE, arid=6, stamp=13, limit=2_000)
-    check(reads_sent(ctl, x_lines) < len(x_lines),
-          "read X reached the fabric whole, so read B may have passed the gate")
+    check(reads_sent(ctl, x_lines) < len(x_lines) and not reads_sent(ctl, padding_lines),
+          "reads X, Y and Z reached the fabric, so read B may have passed the gate")
 
     # Line 14 gets ERROR, window 4 opens at 14, clear 4 at 14
     aw = ctl.watch.count["aw"]
@@ -212,13 +218,14 @@ async def test_read_held_across_three_clears(dut):
     await ctl.accepted("aw", aw + 1)
     await window_open(ctl)
     await clear(ctl, 14)
-    check(reads_sent(ctl, x_lines) < len(x_lines),
-          "read X reached the fabric whole before clear 4, so read B may have passed the gate")
+    check(reads_sent(ctl, x_lines) < len(x_lines) and not reads_sent(ctl, padding_lines),
+          "reads X, Y and Z reached the fabric before clear 4, so read B may have passed the gate")
     check(not b_event.is_set(), "read B answered while R was held")
 
     # Outcomes
     reads += [(a_event, a_txn, RESP_SLVERR, "read A stamped 10, accepted before clear 1"),
               (x_event, x_txn, RESP_OKAY, "read X stamped 10, accepted after clear 1"),
+              *padding,
               (b_event, b_txn, RESP_SLVERR, "read B stamped 12, accepted before clear 2"),
               (d_event, d_txn, RESP_OKAY, "read D stamped 13, accepted after clear 3")]
     await release_reads(ctl, reads)

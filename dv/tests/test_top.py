@@ -151,6 +151,13 @@ KNOWN_ISSUES.update({
 })
 KNOWN_ISSUES.update({f"{name}-{build_name}-57": REOPENED for build_name in ("small", "small_no_merge")
                      for name in ("test_error_right_after_clear", "test_timeout_right_after_clear")})
+KNOWN_ISSUES.update({
+    "test_read_held_across_three_clears-small-61": ("each failure right after a clear reopens the cleared window, "
+                                                    "so read D, stamped 13 and accepted after the third clear, "
+                                                    "is answered SLVERR"),
+    "test_read_waits_across_sequence_wrap-small-61": ("the read engine's a_gate_ordered assertion fires when reads "
+                                                      "that waited while 32,769 strict writes committed pass the gate"),
+})
 
 
 def file_list(path):

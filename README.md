@@ -122,4 +122,7 @@ marked in the runners' known-issue lists.
 | reads across two windows | `test_read_waits_across_two_windows` and `test_read_waits_across_two_clears` (reduced and full size) fail on the single-window RTL. A read stamped in a cleared window that is still held at the gate when a second window opens, or after a second clear, is answered OKAY. |
 | failure right after a clear | when the first strict write after a clear fails (by `ERROR` or a timeout), the bridge reopens the cleared window instead of opening one at that write's number. CONTAIN_FIRST keeps the old first number, and a read stamped in the cleared window but accepted after the clear is answered SLVERR. `test_error_right_after_clear`, `test_timeout_right_after_clear`, `test_timeout_after_contain_clear` and `test_fault_mix` seed 51 fail on it, while `test_error_after_clear_and_write` (one good strict write between) passes. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear, and puts every injected fault on a line of its own, so a clear in the cycle of an AW, a fault on a contained line and a second window under waiting reads are left to the directed tests. |
+| read held across three clears | `test_read_held_across_three_clears` fails. Each strict write that fails right after a clear reopens the cleared window (CONTAIN_FIRST reads 3 where 11, 13 and 14 are expected), so read D, stamped 13 and accepted after the third clear, is answered SLVERR where the window rule needs OKAY. |
+| sequence wrap under a waiting read | `test_read_waits_across_sequence_wrap` fails. Reads stamped 2 wait at the gate while 32,769 strict writes commit, then a strict write fails, and the read engine's `a_gate_ordered` assertion fires as R resumes. Strict numbers are compared modulo 2^16, and the specification does not bound how far the committed sequence may run ahead of a waiting read. |
+| failure rules missing from the specification | section 8.3 does not say what a failure while a window is open does, or an `ERROR` that reaches a line of a window after its clear. `test_failure_while_window_open` and `test_error_after_clear` test the rule that such a failure opens no window and that a clear closes every open window. Both pass. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
