@@ -89,6 +89,7 @@ size). Each performance run covers at least 20,000 lines.
 | reads on 16 IDs, 100-cycle data latency | 0.994 lines per cycle (`test_read_throughput`) | at least 0.85 |
 | 50/50 mix, 1 to 64 full lines per transfer, 6.7% of grants snooped | 1.877 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_bursts`) | at least 1.2, no snoop over 24 cycles |
 | 50/50 mix, single-line transfers, 7.0% of grants snooped | 1.853 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_single`) | at least 1.2, no snoop over 24 cycles |
+| 50/50 mix, single-line transfers, 150-cycle `COMP`, 7.1% of grants snooped | 1.852 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`, run alone) | at least 1.2, no snoop over 24 cycles |
 
 Other results are listed below.
 
@@ -112,7 +113,6 @@ marked in the runners' known-issue lists.
 | full-size timing not shown | `make synth` of the full-size build did not finish (ABC mapping of about 873,000 gates, stopped after over 85 minutes). Only the reduced-size figure above exists, before placement and with paths from the reset synchronizer left to placement. |
 | setup miss in the front end | at reduced size the path from the W skid buffer through WREADY and the W acceptance counter (`w_owed_q`) misses 2.604 ns by 838 ps before placement. The counter should take the AW beat count from a register and precompute both next values, so WREADY only selects between them; this is not done yet. |
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone 98,300 cells in a generic mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
-| single-line mix with longer `COMP` latency | the B-slot budget case of the design review (single-line writes with a longer `COMP` latency) has no run yet. |
 | CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
 | B-slot count checked only in the proof | `agl_b_slots` checks in simulation that a slot is not handed out while open and that a B leaves only from an open slot, but the free-plus-taken count of its ring is checked only in the formal harness, not by a concurrent assertion in the module. |
 | mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
@@ -122,4 +122,10 @@ marked in the runners' known-issue lists.
 | snoop proofs bounded | one live grant per line is proved on a four-record snoop unit only to depth 16, and the snoop answer bound only to depth 13 on the decision stage alone (the two lookup cycles ahead of it have no stall and are not part of the proof). Unbounded runs with abc pdr did not finish in about 20 minutes (one grant per line) and 10 minutes (answer bound). |
 | head answered `CANCELLED` while merging | a strict head whose `GRANT_DATA` merge is still in progress (two cycles) is not eligible in the ordering engine, so a snoop in that window is answered `CANCELLED`. The head-protection assertion leaves that window out. |
 | grant carried by the snoop query | the ordering engine's own proof and unit bench tie the new query-grant input to zero, so only the snoop unit bench and the top-level tests drive it. |
+| reads across two windows | `test_read_waits_across_two_windows` and `test_read_waits_across_two_clears` (reduced and full size) fail on the single-window RTL. A read stamped in a cleared window that is still held at the gate when a second window opens, or after a second clear, is answered OKAY. |
+| failure right after a clear | when the first strict write after a clear fails (by `ERROR` or a timeout), the bridge reopens the cleared window instead of opening one at that write's number. CONTAIN_FIRST keeps the old first number, and a read stamped in the cleared window but accepted after the clear is answered SLVERR. `test_error_right_after_clear`, `test_timeout_right_after_clear`, `test_timeout_after_contain_clear` and `test_fault_mix` seed 51 fail on it, while `test_error_after_clear_and_write` (one good strict write between) passes. |
+| fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear, and puts every injected fault on a line of its own, so a clear in the cycle of an AW, a fault on a contained line and a second window under waiting reads are left to the directed tests. |
+| read held across three clears | `test_read_held_across_three_clears` fails. Each strict write that fails right after a clear reopens the cleared window (CONTAIN_FIRST reads 3 where 11, 13 and 14 are expected), so read D, stamped 13 and accepted after the third clear, is answered SLVERR where the window rule needs OKAY. |
+| sequence wrap under a waiting read | `test_read_waits_across_sequence_wrap` fails. Reads stamped 2 wait at the gate while 32,769 strict writes commit, then a strict write fails, and the read engine's `a_gate_ordered` assertion fires as R resumes. Strict numbers are compared modulo 2^16, and the specification does not bound how far the committed sequence may run ahead of a waiting read. |
+| failure rules missing from the specification | section 8.3 does not say what a failure while a window is open does, or an `ERROR` that reaches a line of a window after its clear. `test_failure_while_window_open` and `test_error_after_clear` test the rule that such a failure opens no window and that a clear closes every open window. Both pass. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
