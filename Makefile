@@ -93,3 +93,23 @@ clean:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs 3
+
+# ============================================================================
+# Layout and gate-level simulation
+# ============================================================================
+# Layout runs unit by unit at the reduced sizes of syn/pnr/config.mk, one
+# unit after another. PNR_UNITS picks a subset.
+
+PNR_UNITS ?= agl_merge agl_csr agl_fab_engine agl_wr_order agl_axi_front \
+             agl_rd_engine agl_snoop_hazard agl_line_buffer
+
+.PHONY: pnr pnr-synth gls
+
+pnr:
+	@set -e; for unit in $(PNR_UNITS); do bash syn/pnr/pnr.sh $$unit; done
+
+pnr-synth:
+	@set -e; for unit in $(PNR_UNITS); do bash syn/pnr/pnr.sh $$unit synth; done
+
+gls:
+	bash dv/gls/run_gls.sh
