@@ -88,3 +88,7 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.60
 export TNS_END_PERCENT     = 100
+
+# A unit has up to about 2,800 port bits on a small die, so pins may take
+# every routing track along the edge.
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
