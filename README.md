@@ -57,7 +57,8 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/formal/` | SymbiYosys proofs of the ordering engine |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
 | `doc/` | specification and design review |
-| `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
+| `syn/` | OpenROAD flow configuration, constraints and elaboration checks, and in `syn/pnr/` the unit layout flow |
+| `dv/gls/` | netlist simulation: register-file model, sized shell around the netlist, reset testbench and runner |
 | `sw/` | C register header |
 
 ## Building and testing
@@ -76,6 +77,9 @@ Verilator 5.052, slang, Yosys and Python 3 with the packages in
 | `make mutants` | runs the mutant table (outside CI) |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 (outside CI) |
 | `make synth-reduced` | the same at reduced sizes (outside CI) |
+| `make pnr` | layout of each unit at the layout sizes, checked for routing, DRC and slack at both corners (outside CI); `PNR_UNITS` picks units |
+| `make pnr-synth` | synthesis only of each unit at the layout sizes, for cell counts (outside CI) |
+| `make gls` | synthesis of the top at the layout sizes and simulation of its netlist in Icarus (outside CI) |
 
 ## Measured results
 
@@ -99,6 +103,59 @@ Other results are listed below.
 | `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
 | `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
 
+## Layout and netlist simulation
+
+The default build is several hundred thousand cells, far past one layout, so
+`make pnr` lays out each unit alone at reduced sizes. Every unit is built from
+one configuration (`syn/pnr/config.mk`, which takes the unit's module as
+`AGL_UNIT`) and one SDC (`syn/pnr/constraints.sdc`), with the sizes listed
+below. `make gls` synthesizes the top at the same sizes.
+
+| Parameter | Layout size |
+|---|---|
+| `WR_TRACKERS` | 8 |
+| `RD_TRACKERS` | 8 |
+| `LINE_RECORDS` | 16 |
+| `B_SLOTS` | 16 |
+| `AR_QUEUE` | 8 |
+| `MERGE_EN`, `RELAXED_EN` | 1 |
+
+The clock is 2.604 ns (384 MHz), timed at the WC and BC corners of ASAP7. A
+unit port faces another unit on the same clock, so every input and output
+has a maximum delay of half the cycle (1,302 ps) and a minimum delay of 130
+ps. A unit passes when every signal net is routed, the detailed router ends
+with no violation, and the worst setup and hold slack at both corners is not
+negative. `syn/pnr/check_reports.py` reads these figures from the flow's
+reports and fails when a report or a figure in it is missing.
+
+The cell counts after synthesis at the layout sizes, measured by
+`make pnr-synth`, are listed below. Every unit stays under 40,000 cells.
+
+| Unit | Module | Cells | Port bits |
+|---|---|---|---|
+| AXI front end | `agl_axi_front` | 18,221 | 1,513 |
+| Write ordering engine | `agl_wr_order` | 7,097 | 1,551 |
+| Snoop and hazard unit | `agl_snoop_hazard` | 19,878 | 513 |
+| Read engine | `agl_rd_engine` | 23,615 | 2,698 |
+| Fabric protocol engine | `agl_fab_engine` | 13,077 | 2,823 |
+| Data buffers | `agl_line_buffer` | 1,309 (19 macros) | 3,147 |
+| Partial-line merge engine | `agl_merge` | 3,428 | 1,188 |
+| Control and status | `agl_csr` | 4,996 | 263 |
+
+No unit has a finished layout yet, so `make pnr` has no result here.
+
+The netlist simulation runs the synthesized top (86,486 cells at the layout
+sizes, before placement) in Icarus with the platform's RVT cell models,
+without delays, and with `dv/gls/fakeregfile_128x64.v` for the register-file
+macros. The results, measured by `make gls`, are listed below.
+
+| Check | Result |
+|---|---|
+| reset from unknown state (`dv/gls/agl_reset_x_tb.sv`) | every flop, RAM word and input starts unknown. All 17 valid, ready, credit-return, link-active, quiesce-acknowledge and interrupt outputs are known from the fourth reset cycle through 200 cycles after it, and the ready, valid, credit-return and link-active outputs are low in reset. 67 s |
+| `test_incr_full_lines`, seed 4 | passes through the home model and reference model, 1,000 cycles, 26 commits and 26 reads, 158 s |
+| `test_read_behind_strict_write`, seed 4 | passes, 2,936 cycles, 36 commits and 36 reads, 442 s |
+| run time | synthesis of the top 17 minutes, whole `make gls` 11.6 minutes with the netlist up to date, on a shared 8-core machine |
+
 ## Known issues
 
 Each entry below is a failing test, a missed target, an unmet check or a
@@ -119,3 +176,7 @@ marked in the runners' known-issue lists.
 | one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
 | rare loss of head protection | when a plain `GRANT` and a `GRANT_DATA` arrive in the same cycle and a snoop meets the delayed `GRANT`, the snoop is answered `CANCELLED` even for the head. The protocol stays correct, at the cost of a re-request. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
+| layout of the units | `make pnr` has not finished for any unit. The synthesis-only pass (`make pnr-synth`) has run for all eight. |
+| layout port budgets | each unit is laid out alone with half-cycle budgets on its ports, so a path that crosses units is timed in two halves and the wires between units are not seen. The top itself is not laid out. |
+| pin-heavy units | the fabric engine, read engine and data buffers have 2,700 to 3,150 port bits on dies sized for 40% utilization. Pin placement on every edge track is allowed for them, and it is not known yet whether they route. |
+| netlist simulation coverage | `make gls` runs the netlist before placement, without delays, at the layout sizes, with two directed tests and the reset check. It is outside CI and takes about 12 minutes with the netlist built. |
