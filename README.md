@@ -142,7 +142,20 @@ The cell counts after synthesis at the layout sizes, measured by
 | Partial-line merge engine | `agl_merge` | 3,428 | 1,188 |
 | Control and status | `agl_csr` | 4,996 | 263 |
 
-No unit has a finished layout yet, so `make pnr` has no result here.
+The layout results, measured by `make pnr`, are listed below. Slack is the
+worst slack and the total negative slack in picoseconds, timed on extracted
+parasitics over every endpoint, recovery and removal checks included. Cells
+exclude fill and tap cells.
+
+| Unit | Cells | Routed | DRC | WC setup | WC hold | BC setup | BC hold | Wall time | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `agl_csr` | 5,079 | all 5,255 signal nets | 0 | +533.4 / 0 | +14.4 / 0 | +967.9 / 0 | +34.2 / 0 | 100 min | pass |
+
+The other seven units have not been laid out yet (see the known issues). The
+`agl_csr` layout ran before the pin-spacing line was added to
+`syn/pnr/config.mk`, so its pins kept the flow's default spacing. The wall
+time was taken on a shared 8-core machine with the flow limited to two
+threads.
 
 The netlist simulation runs the synthesized top (86,486 cells at the layout
 sizes, before placement) in Icarus with the platform's RVT cell models,
@@ -176,7 +189,7 @@ marked in the runners' known-issue lists.
 | one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
 | rare loss of head protection | when a plain `GRANT` and a `GRANT_DATA` arrive in the same cycle and a snoop meets the delayed `GRANT`, the snoop is answered `CANCELLED` even for the head. The protocol stays correct, at the cost of a re-request. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
-| layout of the units | `make pnr` has not finished for any unit. The synthesis-only pass (`make pnr-synth`) has run for all eight. |
+| layout of the units | `make pnr` has passed for `agl_csr` only. `agl_merge` was started and has no result yet, and `agl_wr_order`, `agl_fab_engine`, `agl_axi_front`, `agl_rd_engine`, `agl_snoop_hazard` and `agl_line_buffer` have not been run. The synthesis-only pass (`make pnr-synth`) has run for all eight. |
 | layout port budgets | each unit is laid out alone with half-cycle budgets on its ports, so a path that crosses units is timed in two halves and the wires between units are not seen. The top itself is not laid out. |
 | pin-heavy units | the fabric engine, read engine and data buffers have 2,700 to 3,150 port bits on dies sized for 40% utilization. Pin placement on every edge track is allowed for them, and it is not known yet whether they route. |
 | netlist simulation coverage | `make gls` runs the netlist before placement, without delays, at the layout sizes, with two directed tests and the reset check. It is outside CI and takes about 12 minutes with the netlist built. |
