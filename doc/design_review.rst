@@ -52,3 +52,15 @@ No. Failing case                                                                
 19  A retried write is failed by containment, and its record waits for a credit grant that it will never use, so it never ends.                             high     A failed line with no grant and no request outstanding ends after its predecessor. A retried failed line spends its reissue and cancels the grant.         message model msg_retry (deadlock with containment), planned: test_contained_retry_ends_record
 20  After the containment clear, every read fails until a new strict write arrives, because its stamp equals the last number of the window.                 medium   Each AR records a 1-bit epoch at acceptance, and the closed window fails only reads of the epoch before the clear.                                         message model msg_fault (read after clear), test_read_after_contain_clear
 === ======================================================================================================================================================= ======== ========================================================================================================================================================== ================================================================================================================================================================
+
+3. Architecture Changes
+=======================
+
+Faults found in the architecture after the two reviews, and the changes that
+fix them, are listed below.
+
+=== ================================================================================================================================================================================================================================================================================================================================ ======== =========================================================================================================================================================================================================================================================================================== ==============================================================================================
+No. Failing case                                                                                                                                                                                                                                                                                                                     Severity Fix                                                                                                                                                                                                                                                                                         Covered by
+=== ================================================================================================================================================================================================================================================================================================================================ ======== =========================================================================================================================================================================================================================================================================================== ==============================================================================================
+21  A read stamped in a failed window still waits at the gate when the window is cleared and a second window opens, and it is answered OKAY. A read that waits across two clears finds its 1-bit epoch equal again and is answered OKAY. Either read returns data older than a strict write accepted before it that never committed. high     Every window that was open at a read's acceptance or opened later is counted. After each clear, AR acceptance is held until every read accepted before it has passed the gate, and those reads are judged against the cleared window's first number, which is never above a later window's. test_read_waits_across_two_windows, test_read_waits_across_two_clears, message model msg_fault
+=== ================================================================================================================================================================================================================================================================================================================================ ======== =========================================================================================================================================================================================================================================================================================== ==============================================================================================

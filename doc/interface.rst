@@ -714,7 +714,7 @@ see a later flag without the data it guards. A line fails when it gets
 failed line retires in order as the head, and the window opens at the
 committed strict sequence plus one in the cycle it retires. For a failed
 strict line this is its own number. A line that fails only because it lies in
-the window does not open it again. A rejected burst does not open
+a window does not open one. A rejected burst does not open
 containment.
 
 While the window is open, every strict line numbered at or above its first
@@ -725,15 +725,66 @@ outstanding keeps it, and retires once the grant arrives (then sends
 timeout. A retried request is reissued on its credit grant as usual, so every
 such line ends. Relaxed writes proceed.
 
-Writing CTRL.CONTAIN_CLEAR closes the window at the current strict sequence C
-and toggles a 1-bit epoch. Strict lines numbered up to C still retire failed,
-and later strict lines proceed. Each AR records the epoch at acceptance. A
-read is answered SLVERR with zero data and without fabric traffic when, at the
-gate, the window is open and its stamp is at or above the first number, or
-the window is closed, its stamp lies from the first number to C, and its epoch
-is the one before the clear. Reads accepted after the clear therefore proceed
-even before a new strict write arrives. Only one window is kept. A second
-failure opens a new window and replaces the old one.
+A clear is written as CTRL.CONTAIN_CLEAR and takes effect in the cycle in
+which its APB write completes (PREADY high). A clear that finds a window open
+closes it at the strict sequence C of that cycle, which counts an AW accepted
+in the same cycle. Strict lines numbered up to C still retire failed, and
+later strict lines proceed. A clear that finds no window open changes
+nothing, and this includes a closed window whose lines are still retiring.
+A later failure opens a new window at the committed strict sequence plus one,
+as above, even while lines of a closed window are still retiring. A strict
+line therefore fails when its number lies in any window, and a window's first
+number is never below that of an earlier window.
+
+A read is answered by containment when some window W meets both conditions
+below. Such a read gets SLVERR with zero data on every beat, sends nothing to
+the fabric, and keeps its place in the R order of its ID.
+
+* The first number of W is at or below the read's stamp.
+* W is still open, or the read was accepted no later than the cycle in which
+  the clear of W took effect.
+
+Every other read is answered from the fabric as in section 5. The rule counts
+every window since reset. It does not matter whether W opened before the read
+was accepted or while the read waited at the gate, nor how many windows
+opened and closed while it waited. A window that opens after a read has
+passed the gate never meets the first condition, because a read passes only
+once the committed strict sequence has reached its stamp, and a window opens
+above that sequence. A read accepted after a clear is judged only by windows
+open at its acceptance or opened later. So a read accepted after the clear
+with no new strict write, whose stamp is C, proceeds unless a new window
+opens at or below C. The cases are listed below, for a window W with first
+number F closed by a clear at sequence C.
+
+============================================================= ==============================================
+Read                                                          Outcome
+============================================================= ==============================================
+stamp below F                                                 not affected by W
+stamp at or above F, accepted while W is open                 SLVERR
+stamp at or above F, accepted before W opened                 SLVERR
+accepted no later than the clear, still waiting after it      SLVERR when its stamp is at or above F
+accepted no later than the clear, a second window opens later SLVERR when its stamp is at or above F
+accepted no later than the clear, more clears follow          SLVERR when its stamp is at or above F
+accepted after the clear, stamp C                             not affected by W
+accepted after the clear, stamp above C                       not affected by W
+============================================================= ==============================================
+
+The bridge holds AR acceptance after every clear that closes a window, so
+that it needs to keep the first number of only one closed window. ARREADY is low from the
+cycle after the clear takes effect until every AR accepted up to that cycle
+has passed the gate, and for at least one cycle. A read passes the gate when
+it leaves the AR queue, which it does once it is ordered or answered by
+containment and the line split can take it. No waiting read depends on a
+later write, because the strict lines below F were selected before W opened
+and every read at or above F is contained. The hold therefore lasts only as
+long as the line split and the R channel stall. AW, W and APB acceptance are not held.
+
+CONTAIN_FIRST, CONTAIN_LAST and STATUS.CONTAIN_OPEN always describe the
+latest window, and the AR hold changes none of them. CONTAIN_FIRST shows the
+first number of the latest window, and CONTAIN_LAST shows C of the latest
+clear that closed a window. A new window leaves CONTAIN_LAST at the value of
+the clear before it. STATUS.CONTAIN_OPEN is set while the latest window is
+open.
 
 9. Quiesce and Reset
 ====================
@@ -820,8 +871,8 @@ ERR_LOG_INFO    31      VALID            the log holds an entry, fields valid
 ERR_LOG_ADDR_LO 31:0    ADDR             byte address of the line, bits 31:0 (bits 5:0 zero)
 ERR_LOG_ADDR_HI 15:0    ADDR             byte address of the line, bits 47:32
 ERR_LOG_POP     any     POP              a write removes the oldest entry, ignored when empty
-CONTAIN_FIRST   15:0    FIRST            first strict sequence number of the window
-CONTAIN_LAST    15:0    LAST             last strict sequence number of a closed window
+CONTAIN_FIRST   15:0    FIRST            first strict sequence number of the latest window
+CONTAIN_LAST    15:0    LAST             C of the latest clear that closed a window
 SCRATCH         31:0    DATA             free for software
 =============== ======= ================ ======================================================================
 
@@ -1050,6 +1101,8 @@ test_contain_clear_with_writes_waiting fail a strict write, clear containment wh
 test_relaxed_fail_then_strict_flag     a relaxed write fails, a strict flag write follows                                                     the flag gets SLVERR and is not committed
 test_contain_retried_line              containment fails a line waiting for a credit grant                                                    its reissue is sent credited, the ``GRANT`` is answered with ``CANCEL``, its record ends
 test_read_after_contain_clear          reads after the clear with no new strict write                                                         OKAY
+test_read_waits_across_two_windows     a read stamped in a window waits at the gate while the window clears and a second opens                SLVERR
+test_read_waits_across_two_clears      a read stamped in a window waits at the gate while two windows open and clear                          SLVERR, and reads accepted after the last clear proceed
 test_fixed_write_then_read             FIXED write then a read                                                                                B SLVERR, the read completes
 test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change nothing
 test_reset_skew_credits                the peer leaves reset cycles before or after the bridge                                                every lane gets its full credits
