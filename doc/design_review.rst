@@ -59,8 +59,8 @@ No. Failing case                                                                
 Faults found in the architecture after the two reviews, and the changes that
 fix them, are listed below.
 
-=== ================================================================================================================================================================================================================================================================================================================================ ======== =========================================================================================================================================================================================================================================================================================== ==============================================================================================
-No. Failing case                                                                                                                                                                                                                                                                                                                     Severity Fix                                                                                                                                                                                                                                                                                         Covered by
-=== ================================================================================================================================================================================================================================================================================================================================ ======== =========================================================================================================================================================================================================================================================================================== ==============================================================================================
-21  A read stamped in a failed window still waits at the gate when the window is cleared and a second window opens, and it is answered OKAY. A read that waits across two clears finds its 1-bit epoch equal again and is answered OKAY. Either read returns data older than a strict write accepted before it that never committed. high     Every window that was open at a read's acceptance or opened later is counted. After each clear, AR acceptance is held until every read accepted before it has passed the gate, and those reads are judged against the cleared window's first number, which is never above a later window's. test_read_waits_across_two_windows, test_read_waits_across_two_clears, message model msg_fault
-=== ================================================================================================================================================================================================================================================================================================================================ ======== =========================================================================================================================================================================================================================================================================================== ==============================================================================================
+=== ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== ==============================================================================================
+No. Failing case                                                                                                                                                                                                                                                                                                                     Severity Fix                                                                                                                                                                                                                                                                                                                                                                   Covered by
+=== ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== ==============================================================================================
+21  A read stamped in a failed window still waits at the gate when the window is cleared and a second window opens, and it is answered OKAY. A read that waits across two clears finds its 1-bit epoch equal again and is answered OKAY. Either read returns data older than a strict write accepted before it that never committed. high     Every window that was open at a read's acceptance or opened later is counted. The gate keeps the first numbers of the windows of the current and the previous read epoch, which also cover every later window because first numbers never decrease. A clear that finds reads of the previous epoch still waiting holds AR acceptance until they have passed the gate. test_read_waits_across_two_windows, test_read_waits_across_two_clears, message model msg_fault
+=== ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== ==============================================================================================

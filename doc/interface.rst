@@ -769,15 +769,17 @@ accepted after the clear, stamp C                             not affected by W
 accepted after the clear, stamp above C                       not affected by W
 ============================================================= ==============================================
 
-The bridge holds AR acceptance after every clear that closes a window, so
-that it needs to keep the first number of only one closed window. ARREADY is low from the
-cycle after the clear takes effect until every AR accepted up to that cycle
-has passed the gate, and for at least one cycle. A read passes the gate when
-it leaves the AR queue, which it does once it is ordered or answered by
-containment and the line split can take it. No waiting read depends on a
-later write, because the strict lines below F were selected before W opened
-and every read at or above F is contained. The hold therefore lasts only as
-long as the line split and the R channel stall. AW, W and APB acceptance are not held.
+ARREADY is low in the cycle after a clear that closes a window takes effect.
+If a read accepted before the previous such clear is still waiting at the
+gate, ARREADY stays low until every such read has passed the gate, because
+the gate keeps the first numbers of only two closed windows. A further clear
+during this hold does not lengthen it. A read passes the gate when it leaves
+the AR queue, which it does once it is ordered or answered by containment and
+the line split can take it. None of the reads that the hold waits for depends
+on a later write, because the strict lines below the first number of their
+window were selected before that window opened and every read at or above it
+is contained. The hold therefore lasts only as long as the line split and the
+R channel stall. AW, W and APB acceptance are not held.
 
 CONTAIN_FIRST, CONTAIN_LAST and STATUS.CONTAIN_OPEN always describe the
 latest window, and the AR hold changes none of them. CONTAIN_FIRST shows the
