@@ -87,38 +87,25 @@ module agl_wr_contain
   // Every compare against the head's number is made for each candidate,
   // and head_check_i picks the results late.
   seq_t relaxed_open_seq;
-  logic relaxed_after_first;
-  logic relaxed_before_end;
-  logic relaxed_extend;
   logic clear_after_held;
-  logic fail_extend_check   [CHECKS];
-  logic clear_after_check   [CHECKS];
-  logic drained_check       [CHECKS];
-  logic contained_check     [CHECKS];
-  logic fail_extend;
+  logic clear_after_check [CHECKS];
+  logic drained_check     [CHECKS];
+  logic contained_check   [CHECKS];
   logic clear_after_select;
   logic drained;
 
   assign relaxed_open_seq = select_seq_q + seq_t'(1);
 
-  // A new window that starts inside or right after the closed one keeps
-  // the old first number, so reads stamped in the old window still fail.
   always_comb begin
     for (int unsigned c = 0; c < CHECKS; c++) begin
-      fail_extend_check[c] = window_q.closed && seq_at_or_after(check_seq_i[c], window_q.first_seq)
-          && seq_at_or_after(window_q.last_seq + seq_t'(1), check_seq_i[c]);
       clear_after_check[c] = seq_at_or_after(check_seq_i[c], clear_seq_i);
       drained_check[c] = seq_at_or_after(check_seq_i[c], window_q.last_seq);
     end
   end
 
-  assign relaxed_after_first = seq_at_or_after(relaxed_open_seq, window_q.first_seq);
-  assign relaxed_before_end = seq_at_or_after(window_q.last_seq + seq_t'(1), relaxed_open_seq);
-  assign relaxed_extend = window_q.closed && relaxed_after_first && relaxed_before_end;
   assign clear_after_held = seq_at_or_after(select_seq_q, clear_seq_i);
 
   assign head_seq = check_seq_i[head_check_i];
-  assign fail_extend = fail_extend_check[head_check_i];
   assign clear_after_select = clear_after_check[head_check_i];
   assign drained = drained_check[head_check_i];
   assign head_contained_o = head_strict_i && contained_check[head_check_i];
@@ -140,14 +127,16 @@ module agl_wr_contain
     window_fail_strict            = window_q;
     window_fail_strict.open       = 1'b1;
     window_fail_strict.closed     = 1'b0;
-    window_fail_strict.first_seq  = fail_extend ? window_q.first_seq : head_seq;
+    window_fail_strict.first_seq  = head_seq;
 
     // A failed relaxed line is selected only as the head, so every older
     // strict line has been selected and the window starts at the next one.
+    // It may start inside a closed window that is still draining, and then
+    // covers the rest of it.
     window_fail_relaxed           = window_q;
     window_fail_relaxed.open      = 1'b1;
     window_fail_relaxed.closed    = 1'b0;
-    window_fail_relaxed.first_seq = relaxed_extend ? window_q.first_seq : relaxed_open_seq;
+    window_fail_relaxed.first_seq = relaxed_open_seq;
   end
 
   // Drain with and without a strict last line selected this cycle
@@ -192,5 +181,10 @@ module agl_wr_contain
   `AGL_ASSERT(a_drain_only_closed, drain_q |-> window_q.closed)
   `AGL_ASSERT(a_compare_tree, seq_at_or_after(head_seq, window_q.first_seq) == seq_ge(
               head_seq, window_q.first_seq))
+
+  // A window opens just above every selected strict line, so first numbers
+  // never decrease, which the read gate relies on.
+  `AGL_ASSERT(a_open_above_selected, !window_q.open && window_d.open |->
+              window_d.first_seq == select_seq_q + seq_t'(1))
 
 endmodule

@@ -163,11 +163,9 @@ package agl_pkg;
     logic       credited;
   } rreq_t;
 
-  // Containment window, kept by the ordering engine
-  // A read gets SLVERR when it was accepted in epoch `epoch` or earlier
-  // while the window was open and its stamp lies in [first_seq, last_seq],
-  // or while the window is still open and its stamp is at or past
-  // first_seq.
+  // Containment window, kept by the ordering engine. It describes the
+  // latest window only, and epoch toggles at every clear that closes one,
+  // which is how the read gate sees the clear.
   typedef struct packed {
     logic open;
     logic closed;

@@ -91,6 +91,8 @@ module agl_rd_arq
   logic      in_valid;
   logic      in_ready;
   ar_entry_t in_entry;
+  logic      read_epoch_q;
+  logic      clear_hold;
 
   always_comb begin
     accept_entry       = '0;
@@ -101,12 +103,12 @@ module agl_rd_arq
     accept_entry.burst = s_axi_arburst_i;
     accept_entry.seq   = order_stamp_i.strict_seq;
     accept_entry.age   = order_stamp_i.age;
-    accept_entry.epoch = contain_i.epoch;
+    accept_entry.epoch = read_epoch_q;
   end
 
   // The synchronized reset gates ready, because the skid buffer reports
   // ready while empty. AR is then accepted in the first cycle after reset.
-  assign s_axi_arready_o = skid_ready && rst_ni && !ar_block_i;
+  assign s_axi_arready_o = skid_ready && rst_ni && !ar_block_i && !clear_hold;
   assign skid_in_valid   = s_axi_arvalid_i && s_axi_arready_o;
 
   agl_skid #(
@@ -213,24 +215,90 @@ module agl_rd_arq
   );
 
   // ==========================================================================
+  // Read epochs
+  // ==========================================================================
+  // Each AR is tagged with the read epoch, which advances at a clear. Reads
+  // of the previous epoch are judged by the first number of the window that
+  // closed it, and a window never starts below an earlier one, so that one
+  // number covers every later window too. Reads of the current epoch are
+  // judged by the live window, or by the saved first number while a clear
+  // waits to advance the epoch. A clear that finds previous-epoch reads
+  // still waiting holds AR acceptance until they have passed the gate, so
+  // no more than two epochs are ever waiting.
+
+  localparam int unsigned WAIT_WIDTH = $clog2(AR_QUEUE + PF_DEPTH + 4);
+
+  typedef logic [WAIT_WIDTH-1:0] wait_count_t;
+
+  logic        contain_epoch_q;
+  logic        clear_seen;
+  logic        clear_pending_q;
+  logic        advance;
+  seq_t        current_first_q;
+  seq_t        current_first;
+  logic        current_window;
+  seq_t        previous_first_q;
+  wait_count_t wait_count_q    [2];
+  logic        waiting;
+
+  assign clear_seen     = (contain_i.epoch != contain_epoch_q);
+  assign clear_hold     = clear_seen || clear_pending_q;
+  assign advance        = clear_hold && (wait_count_q[!read_epoch_q] == '0);
+  assign current_first  = clear_pending_q ? current_first_q : contain_i.first_seq;
+  assign current_window = clear_hold || contain_i.open;
+  assign waiting        = in_valid || !ram_empty || read_pending_q || !pf_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      contain_epoch_q  <= 1'b0;
+      clear_pending_q  <= 1'b0;
+      read_epoch_q     <= 1'b0;
+      current_first_q  <= '0;
+      previous_first_q <= '0;
+    end else begin
+      contain_epoch_q <= contain_i.epoch;
+      clear_pending_q <= clear_hold && !advance;
+      if (!clear_pending_q) begin
+        current_first_q <= contain_i.first_seq;
+      end
+      if (advance) begin
+        read_epoch_q     <= !read_epoch_q;
+        previous_first_q <= current_first;
+      end
+    end
+  end
+
+  // Waiting reads per epoch tag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q[0] <= '0;
+      wait_count_q[1] <= '0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        wait_count_q[e] <= wait_count_q[e]
+                           + wait_count_t'(skid_in_valid && (read_epoch_q == 1'(e)))
+                           - wait_count_t'(pf_pop && (head.epoch == 1'(e)));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Ordering gate
   // ==========================================================================
 
   logic     head_ordered;
-  logic     head_open_window;
-  logic     head_closed_window;
+  logic     head_current;
+  logic     head_current_window;
+  logic     head_previous_window;
   logic     head_contained;
   logic     pass_ready;
   ar_pass_t pass_entry;
 
-  assign head_ordered = seq_ge(commit_seq_i, head.seq);
-  assign head_open_window = contain_i.open && seq_ge(head.seq, contain_i.first_seq);
-  assign head_closed_window = contain_i.closed && (head.epoch != contain_i.epoch) && seq_ge(
-      head.seq, contain_i.first_seq
-  ) && seq_ge(
-      contain_i.last_seq, head.seq
-  );
-  assign head_contained = head_open_window || head_closed_window;
+  assign head_ordered         = seq_ge(commit_seq_i, head.seq);
+  assign head_current         = (head.epoch == read_epoch_q);
+  assign head_current_window  = current_window && seq_ge(head.seq, current_first);
+  assign head_previous_window = seq_ge(head.seq, previous_first_q);
+  assign head_contained       = head_current ? head_current_window : head_previous_window;
 
   // A contained read is answered without data, so it need not wait
   assign pf_pop = !pf_empty && (head_ordered || head_contained) && pass_ready;
@@ -280,9 +348,11 @@ module agl_rd_arq
 
   logic unused_pf_full;
   logic unused_rdata_pad;
+  logic unused_closed_window;
 
-  assign unused_pf_full   = pf_full;
-  assign unused_rdata_pad = ^arq_rdata_i;
+  assign unused_pf_full       = pf_full;
+  assign unused_rdata_pad     = ^arq_rdata_i;
+  assign unused_closed_window = contain_i.closed ^ (^contain_i.last_seq);
 
 `ifndef SYNTHESIS
   seq_t last_seq_q;
@@ -308,6 +378,64 @@ module agl_rd_arq
   `AGL_COVER(c_gate_blocked, !pf_empty && !head_ordered && !head_contained)
   `AGL_COVER(c_queue_full, ram_full)
   `AGL_COVER(c_contained, pf_pop && head_contained)
+
+  // Containment rule worked out from the window events alone. Each AR
+  // records how many windows had closed when it was accepted, and at the
+  // gate it must fail exactly when a window not yet closed then starts at or
+  // below its stamp.
+  seq_t        ref_first_q   [$];
+  int unsigned ref_closed_q;
+  int unsigned ref_closed_now;
+  int unsigned ref_accept_q  [$];
+  logic        ref_open_q;
+  logic        ref_contained;
+
+  assign ref_closed_now = ref_closed_q + 32'(clear_seen);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_first_q.delete();
+      ref_accept_q.delete();
+      ref_closed_q <= 0;
+      ref_open_q   <= 1'b0;
+    end else begin
+      ref_open_q <= contain_i.open;
+      if (contain_i.open && !ref_open_q) begin
+        ref_first_q.push_back(contain_i.first_seq);
+      end
+      ref_closed_q <= ref_closed_now;
+      if (pf_pop) begin
+        void'(ref_accept_q.pop_front());
+      end
+      if (skid_in_valid) begin
+        ref_accept_q.push_back(ref_closed_now);
+      end
+    end
+  end
+
+  always_comb begin
+    ref_contained = 1'b0;
+    if (ref_accept_q.size() != 0) begin
+      for (int unsigned k = ref_accept_q[0]; k < ref_first_q.size(); k++) begin
+        ref_contained |= seq_ge(head.seq, ref_first_q[k]);
+      end
+      if (contain_i.open && !ref_open_q) begin
+        ref_contained |= seq_ge(head.seq, contain_i.first_seq);
+      end
+    end
+  end
+
+  `AGL_ASSERT(a_gate_matches_rule, pf_pop |-> head_contained == ref_contained)
+  `AGL_ASSERT(a_window_counts, ref_closed_q <= ref_first_q.size())
+  `AGL_ASSERT(a_hold_blocks_ar, clear_hold |-> !s_axi_arready_o)
+  `AGL_ASSERT(a_wait_count_no_underflow, pf_pop |-> wait_count_q[head.epoch] != '0)
+  `AGL_ASSERT(a_wait_count_empty, !waiting |-> wait_count_q[0] == '0 && wait_count_q[1] == '0)
+  `AGL_ASSERT(a_first_order, wait_count_q[!read_epoch_q] != '0 |-> seq_ge(
+                             current_first, previous_first_q))
+  `AGL_COVER(c_previous_contained, pf_pop && !head_current && head_contained)
+  `AGL_COVER(c_previous_ordered, pf_pop && !head_current && !head_contained)
+  `AGL_COVER(c_clear_held, clear_pending_q && !advance)
+  `AGL_COVER(c_clear_during_hold, clear_pending_q && clear_seen)
 `endif
 
 endmodule
