@@ -8,7 +8,9 @@ module agl_rd_rob
   import agl_pkg::*;
 #(
     parameter  int unsigned RD_TRACKERS = 128,
+    parameter  int unsigned ID_LISTS    = 2 ** ID_WIDTH,
     localparam int unsigned IDX_WIDTH   = $clog2(RD_TRACKERS),
+    localparam int unsigned LIST_WIDTH  = (ID_LISTS > 1) ? $clog2(ID_LISTS) : 1,
     localparam int unsigned BEAT_WIDTH  = 8
 ) (
     input logic clk_i,
@@ -42,14 +44,18 @@ module agl_rd_rob
     output logic idle_o
 );
 
-  localparam int unsigned ID_COUNT = 2 ** ID_WIDTH;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_WIDTH = $clog2(OUT_DEPTH + 1);
   localparam int unsigned LINES_WIDTH = $clog2(RD_TRACKERS + 1);
 
   typedef logic [IDX_WIDTH-1:0] idx_t;
+  typedef logic [LIST_WIDTH-1:0] list_t;
   typedef logic [BEAT_WIDTH-1:0] beat_t;
   typedef logic [RD_TRACKERS-1:0] trk_vec_t;
+
+  if ((ID_LISTS & (ID_LISTS - 1)) != 0) begin : g_lists_check
+    $error("ID_LISTS must be a power of two");
+  end
 
   typedef enum logic [1:0] {
     STEP_HOLD,
@@ -70,7 +76,9 @@ module agl_rd_rob
   // ==========================================================================
   // Each ID keeps a singly linked list of its lines in AR order. A line is
   // marked as the head of its list, so ready heads can be picked directly
-  // from the tracker vectors.
+  // from the tracker vectors. With fewer lists than IDs (a power of two),
+  // IDs that share low bits share a list, which orders them together and
+  // is still legal AXI.
 
   idx_t     next_q      [RD_TRACKERS];
   trk_vec_t link_q;
@@ -82,8 +90,8 @@ module agl_rd_rob
   beat_t    beats_q     [RD_TRACKERS];
   axi_id_t  id_q        [RD_TRACKERS];
 
-  idx_t     tail_q      [   ID_COUNT];
-  logic     tail_valid_q[   ID_COUNT];
+  idx_t     tail_q      [   ID_LISTS];
+  logic     tail_valid_q[   ID_LISTS];
 
   trk_vec_t arrived_now;
 
@@ -330,6 +338,8 @@ module agl_rd_rob
   // ID hands the head straight to the new line, and the tail stays valid.
 
   idx_t     append_idx;
+  list_t    append_list;
+  list_t    cur_list;
   idx_t     append_tail;
   logic     append_tail_valid;
   logic     tail_leaves;
@@ -340,11 +350,13 @@ module agl_rd_rob
   trk_vec_t promote_vec;
 
   assign append_idx = append_trk_i[IDX_WIDTH-1:0];
-  assign append_tail = tail_q[append_id_i];
-  assign append_tail_valid = tail_valid_q[append_id_i];
+  assign append_list = append_id_i[LIST_WIDTH-1:0];
+  assign cur_list = cur_id_q[LIST_WIDTH-1:0];
+  assign append_tail = tail_q[append_list];
+  assign append_tail_valid = tail_valid_q[append_list];
   assign tail_leaves = line_end && !cur_link;
   assign append_link       = append_valid_i && append_tail_valid &&
-                             !(tail_leaves && (cur_id_q == append_id_i));
+                             !(tail_leaves && (cur_list == append_list));
   assign append_head = append_valid_i && !append_link;
 
   assign append_vec = append_valid_i ? (trk_vec_t'(1) << append_idx) : '0;
@@ -356,7 +368,7 @@ module agl_rd_rob
       link_q    <= '0;
       head_q    <= '0;
       arrived_q <= '0;
-      for (int unsigned i = 0; i < ID_COUNT; i++) begin
+      for (int unsigned i = 0; i < ID_LISTS; i++) begin
         tail_valid_q[i] <= 1'b0;
       end
     end else begin
@@ -368,11 +380,11 @@ module agl_rd_rob
         link_q[append_tail] <= 1'b1;
       end
 
-      if (tail_leaves && !(append_valid_i && (cur_id_q == append_id_i))) begin
-        tail_valid_q[cur_id_q] <= 1'b0;
+      if (tail_leaves && !(append_valid_i && (cur_list == append_list))) begin
+        tail_valid_q[cur_list] <= 1'b0;
       end
       if (append_valid_i) begin
-        tail_valid_q[append_id_i] <= 1'b1;
+        tail_valid_q[append_list] <= 1'b1;
       end
     end
   end
@@ -382,7 +394,7 @@ module agl_rd_rob
       next_q[append_tail] <= append_idx;
     end
     if (append_valid_i) begin
-      tail_q[append_id_i] <= append_idx;
+      tail_q[append_list] <= append_idx;
       beats_q[append_idx] <= append_beats_i;
       id_q[append_idx]    <= append_id_i;
       last_q[append_idx]  <= append_last_i;
@@ -527,16 +539,36 @@ module agl_rd_rob
 `ifndef SYNTHESIS
   trk_vec_t listed_q;
   trk_vec_t first_q;
-  logic     open_q     [ID_COUNT];
+  logic     open_q     [ID_LISTS];
   logic     line_start;
 
   assign line_start = issue && (cur_count_q == '0);
+
+  // Delivery shadow. Each line takes a tag from its ID's append count, and
+  // a line may only be delivered, meaning its last beat issued, when its tag
+  // matches the ID's delivery count. An arrived line at the head of its ID
+  // is delivered within HEAD_BOUND cycles in which RREADY is high. Every
+  // ready head is picked within RD_TRACKERS round-robin turns, and each turn
+  // runs one burst of at most 256 beats with a few cycles of switching.
+  localparam int unsigned TAG_WIDTH = LINES_WIDTH + 1;
+  localparam int unsigned BURST_BEATS = 256;
+  localparam int unsigned HEAD_BOUND = RD_TRACKERS * (BURST_BEATS + 4) + 8;
+
+  typedef logic [TAG_WIDTH-1:0] tag_t;
+
+  tag_t        tag_q         [RD_TRACKERS];
+  list_t       owner_q       [RD_TRACKERS];
+  tag_t        appended_q    [   ID_LISTS];
+  tag_t        delivered_q   [   ID_LISTS];
+  trk_vec_t    came_q;
+  trk_vec_t    waiting_head;
+  int unsigned head_wait_q   [RD_TRACKERS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       listed_q <= '0;
       first_q  <= '0;
-      for (int unsigned i = 0; i < ID_COUNT; i++) begin
+      for (int unsigned i = 0; i < ID_LISTS; i++) begin
         open_q[i] <= 1'b0;
       end
     end else begin
@@ -545,8 +577,46 @@ module agl_rd_rob
         first_q[append_idx] <= append_first_i;
       end
       if (line_end) begin
-        open_q[cur_id_q] <= !cur_last_q;
+        open_q[cur_list] <= !cur_last_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      came_q <= '0;
+      for (int unsigned i = 0; i < ID_LISTS; i++) begin
+        appended_q[i]  <= '0;
+        delivered_q[i] <= '0;
+      end
+      for (int unsigned t = 0; t < RD_TRACKERS; t++) begin
+        tag_q[t]       <= '0;
+        owner_q[t]     <= '0;
+        head_wait_q[t] <= 0;
+      end
+    end else begin
+      came_q <= (came_q & ~done_vec & ~append_vec) | arrive_i;
+      if (append_valid_i) begin
+        tag_q[append_idx]       <= appended_q[append_list];
+        owner_q[append_idx]     <= append_list;
+        appended_q[append_list] <= appended_q[append_list] + 1'b1;
+      end
+      if (line_end) begin
+        delivered_q[owner_q[cur_q]] <= delivered_q[owner_q[cur_q]] + 1'b1;
+      end
+      for (int unsigned t = 0; t < RD_TRACKERS; t++) begin
+        if (!waiting_head[t] || done_vec[t]) begin
+          head_wait_q[t] <= 0;
+        end else if (s_axi_rready_i) begin
+          head_wait_q[t] <= head_wait_q[t] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < RD_TRACKERS; t++) begin
+      waiting_head[t] = listed_q[t] && came_q[t] && (tag_q[t] == delivered_q[owner_q[t]]);
     end
   end
 
@@ -561,11 +631,19 @@ module agl_rd_rob
               cur_valid_q && next1_valid_q |-> link_q[cur_q] && (next_q[cur_q] == next1_q))
   `AGL_ASSERT(a_next2_linked,
               next1_valid_q && next2_valid_q |-> link_q[next1_q] && (next_q[next1_q] == next2_q))
-  `AGL_ASSERT(a_tail_match, tail_leaves |-> tail_valid_q[cur_id_q] && (tail_q[cur_id_q] == cur_q))
-  `AGL_ASSERT(a_no_interleave, line_start |-> (first_q[cur_q] == !open_q[cur_id_q]))
+  `AGL_ASSERT(a_tail_match, tail_leaves |-> tail_valid_q[cur_list] && (tail_q[cur_list] == cur_q))
+  `AGL_ASSERT(a_no_interleave, line_start |-> (first_q[cur_q] == !open_q[cur_list]))
+  `AGL_ASSERT(a_arrive_listed, (arrive_i & ~(listed_q | append_vec)) == '0)
+  `AGL_ASSERT(a_arrive_once, (arrive_i & came_q) == '0)
+  `AGL_ASSERT(a_deliver_once, line_end |-> listed_q[cur_q] && came_q[cur_q])
+  `AGL_ASSERT(a_deliver_in_order, line_end |-> tag_q[cur_q] == delivered_q[owner_q[cur_q]])
+
+  for (genvar t = 0; t < RD_TRACKERS; t++) begin : g_head_bound
+    `AGL_ASSERT(a_head_bound, head_wait_q[t] < HEAD_BOUND)
+  end
   `AGL_COVER(c_switch_at_burst_end, line_end && cur_last_q && (step == STEP_SWITCH))
   `AGL_COVER(c_continue, step == STEP_NEXT)
-  `AGL_COVER(c_append_race, append_valid_i && tail_leaves && (cur_id_q == append_id_i))
+  `AGL_COVER(c_append_race, append_valid_i && tail_leaves && (cur_list == append_list))
   `AGL_COVER(c_r_stall, s_axi_rvalid_o && !s_axi_rready_i && (out_count_q == OUT_WIDTH'(OUT_DEPTH)))
 `endif
 
