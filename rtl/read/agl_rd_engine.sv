@@ -318,6 +318,28 @@ module agl_rd_engine
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // A line arrives once, from its allocation on, which the formal proof of
+  // the reorder buffer assumes
+  logic [RD_TRACKERS-1:0] line_vec;
+  logic [RD_TRACKERS-1:0] done_vec;
+  logic [RD_TRACKERS-1:0] line_listed_q;
+  logic [RD_TRACKERS-1:0] line_came_q;
+
+  assign line_vec = line_step ? (RD_TRACKERS'(1) << trk_idx) : '0;
+  assign done_vec = done_valid ? (RD_TRACKERS'(1) << done_trk) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_listed_q <= '0;
+      line_came_q   <= '0;
+    end else begin
+      line_listed_q <= (line_listed_q & ~done_vec) | line_vec;
+      line_came_q   <= (line_came_q & ~done_vec & ~line_vec) | arrive;
+    end
+  end
+
+  `AGL_ASSERT(a_arrive_listed, (arrive & ~(line_listed_q | line_vec)) == '0)
+  `AGL_ASSERT(a_arrive_once, (arrive & line_came_q) == '0)
   `AGL_ASSERT(a_step_has_tracker, line_step |-> trk_avail)
   `AGL_ASSERT(a_rbuf_no_read_of_write, !(rbuf_we_o && rbuf_re_o && (rbuf_waddr_o == rbuf_raddr_o)))
   `AGL_ASSERT(a_ar_blocked, ar_block_i |-> !s_axi_arready_o)

@@ -633,8 +633,6 @@ module agl_rd_rob
               next1_valid_q && next2_valid_q |-> link_q[next1_q] && (next_q[next1_q] == next2_q))
   `AGL_ASSERT(a_tail_match, tail_leaves |-> tail_valid_q[cur_list] && (tail_q[cur_list] == cur_q))
   `AGL_ASSERT(a_no_interleave, line_start |-> (first_q[cur_q] == !open_q[cur_list]))
-  `AGL_ASSERT(a_arrive_listed, (arrive_i & ~(listed_q | append_vec)) == '0)
-  `AGL_ASSERT(a_arrive_once, (arrive_i & came_q) == '0)
   `AGL_ASSERT(a_deliver_once, line_end |-> listed_q[cur_q] && came_q[cur_q])
   `AGL_ASSERT(a_deliver_in_order, line_end |-> tag_q[cur_q] == delivered_q[owner_q[cur_q]])
 
