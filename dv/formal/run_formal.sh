@@ -1,6 +1,6 @@
 #!/bin/bash
 # ============================================================================
-# run_formal.sh : SymbiYosys proofs of the ordering engine
+# run_formal.sh : SymbiYosys proofs of the ordering engine and reorder buffer
 # ============================================================================
 
 set -euo pipefail
@@ -12,3 +12,4 @@ out=$(cd "$out" && pwd)
 
 cd "$root/dv/formal"
 sby -f order.sby --prefix "$out/order"
+sby -f rob.sby --prefix "$out/rob"
