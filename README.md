@@ -54,7 +54,7 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbench, home node model, reference model and tests |
 | `dv/unit/` | unit testbenches of the ordering engine, read reorder buffer and snoop unit |
 | `dv/protocol/` | Murphi models of the fabric protocol and of the hazard pipeline |
-| `dv/formal/` | SymbiYosys proofs of the ordering engine |
+| `dv/formal/` | SymbiYosys proofs of the ordering engine and the read reorder buffer |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
 | `doc/` | specification and design review |
 | `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
@@ -72,7 +72,7 @@ Verilator 5.052, slang, Yosys and Python 3 with the packages in
 | `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets |
 | `make test` | unit and top-level tests, directed and random on fixed seeds, and the performance targets |
 | `make model` | rumur on the protocol models (outside CI) |
-| `make formal` | SymbiYosys proofs of a four-entry ordering engine (outside CI) |
+| `make formal` | SymbiYosys proofs of a four-entry ordering engine and a four-tracker read reorder buffer (outside CI) |
 | `make mutants` | runs the mutant table (outside CI) |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 (outside CI) |
 | `make synth-reduced` | the same at reduced sizes (outside CI) |
@@ -94,7 +94,7 @@ Other results are listed below.
 | Check | Result |
 |---|---|
 | `make model` | four runs pass: snoop configuration 130,007 states in 9 s, retry configuration 1,343,434 states in 113 s, fault configuration 885,858 states in 57 s, pipeline model 42,352 states in 3 s |
-| `make formal` | ordering engine at four trackers: exactly-once in-order commit proved unbounded (abc pdr); a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached |
+| `make formal` | ordering engine at four trackers: exactly-once in-order commit proved unbounded (abc pdr); a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Read reorder buffer with two ID lists, bursts of up to two lines and lines of up to two beats: at four trackers every delivered line was appended, has arrived, is delivered once and in the order of its ID list, proved unbounded (abc pdr, 208 s); at two trackers an arrived list head is delivered within 6 cycles in which RREADY is high, proved unbounded (5 fails); 5 cover points reached |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
 | `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
 | `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
@@ -115,8 +115,8 @@ marked in the runners' known-issue lists.
 | CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
 | mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
 | coverage | the `coverage` target does not exist yet. |
+| reorder buffer bound at four trackers | the delivery bound is proved only at two trackers. At four trackers abc pdr did not settle it in the runs made (the longest about 30 minutes), so `make formal` leaves that size out. The same bound, with a limit for full-size bursts, is checked as concurrent SVA in every simulation. |
 | two-bridge traces | `test_snoop_drops_queued_cancel` and `test_contained_retry_ends_record` need a second bridge and exist only as model traces. |
 | protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
-| one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
 | rare loss of head protection | when a plain `GRANT` and a `GRANT_DATA` arrive in the same cycle and a snoop meets the delayed `GRANT`, the snoop is answered `CANCELLED` even for the head. The protocol stays correct, at the cost of a re-request. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
