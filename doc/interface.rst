@@ -748,9 +748,9 @@ Every other read is answered from the fabric as in section 5. The rule counts
 every window since reset. It does not matter whether W opened before the read
 was accepted or while the read waited at the gate, nor how many windows
 opened and closed while it waited. A window that opens after a read has
-passed the gate never meets the first condition, because a read passes only
-once the committed strict sequence has reached its stamp, and a window opens
-above that sequence. A read accepted after a clear is judged only by windows
+passed the gate never changes its outcome, because a read that is not
+answered by containment passes only once the committed strict sequence has
+reached its stamp, and a window opens above that sequence. A read accepted after a clear is judged only by windows
 open at its acceptance or opened later. So a read accepted after the clear
 with no new strict write, whose stamp is C, proceeds unless a new window
 opens at or below C. The cases are listed below, for a window W with first
