@@ -239,14 +239,12 @@ module agl_rd_arq
   logic        current_window;
   seq_t        previous_first_q;
   wait_count_t wait_count_q    [2];
-  logic        waiting;
 
   assign clear_seen     = (contain_i.epoch != contain_epoch_q);
   assign clear_hold     = clear_seen || clear_pending_q;
   assign advance        = clear_hold && (wait_count_q[!read_epoch_q] == '0);
   assign current_first  = clear_pending_q ? current_first_q : contain_i.first_seq;
   assign current_window = clear_hold || contain_i.open;
-  assign waiting        = in_valid || !ram_empty || read_pending_q || !pf_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,6 +422,10 @@ module agl_rd_arq
       end
     end
   end
+
+  logic waiting;
+
+  assign waiting = in_valid || !ram_empty || read_pending_q || !pf_empty;
 
   `AGL_ASSERT(a_gate_matches_rule, pf_pop |-> head_contained == ref_contained)
   `AGL_ASSERT(a_window_counts, ref_closed_q <= ref_first_q.size())

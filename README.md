@@ -94,7 +94,7 @@ Other results are listed below.
 | Check | Result |
 |---|---|
 | `make model` | four runs pass: snoop configuration 130,007 states in 9 s, retry configuration 1,343,434 states in 113 s, fault configuration 885,858 states in 57 s, pipeline model 42,352 states in 3 s |
-| `make formal` | ordering engine at four trackers: exactly-once in-order commit proved unbounded (abc pdr); a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Read reorder buffer with two ID lists, bursts of up to two lines and lines of up to two beats: at four trackers every delivered line was appended, has arrived, is delivered once and in the order of its ID list, proved unbounded (abc pdr, 208 s); at two trackers an arrived list head is delivered within 6 cycles in which RREADY is high, proved unbounded (5 fails); 5 cover points reached |
+| `make formal` | ordering engine at four trackers: exactly-once in-order commit proved unbounded (abc pdr); a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Read reorder buffer with two ID lists, bursts of up to two lines and lines of up to two beats: at four trackers every delivered line was appended, has arrived, is delivered once and in the order of its ID list, proved unbounded (abc pdr, 115 s); at two trackers an arrived list head is delivered within 6 cycles in which RREADY is high, proved unbounded (5 fails); 5 cover points reached |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
 | `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
 | `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
