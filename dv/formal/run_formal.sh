@@ -1,6 +1,6 @@
 #!/bin/bash
 # ============================================================================
-# run_formal.sh : SymbiYosys proofs of the ordering engine and pools
+# run_formal.sh : SymbiYosys proofs of the ordering, pool and read units
 # ============================================================================
 
 set -euo pipefail
@@ -15,3 +15,4 @@ sby -f free_list.sby --prefix "$out/free_list"
 sby -f b_slots.sby --prefix "$out/b_slots"
 sby -f order.sby --prefix "$out/order"
 sby --sequential -f snoop.sby --prefix "$out/snoop"
+sby -f rob.sby --prefix "$out/rob"

@@ -54,7 +54,7 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbenches for one bridge and for two bridges on one home, home node models, reference model and tests |
 | `dv/unit/` | unit testbenches of the ordering engine, read reorder buffer and snoop unit |
 | `dv/protocol/` | Murphi models of the fabric protocol and of the hazard pipeline |
-| `dv/formal/` | SymbiYosys proofs of the ordering engine, the index pool, the B-slot ring and the snoop unit |
+| `dv/formal/` | SymbiYosys proofs of the ordering engine, the index pool, the B-slot ring, the snoop unit and the read reorder buffer |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
 | `doc/` | specification and design review |
 | `syn/` | OpenROAD flow configuration, constraints and elaboration checks, and in `syn/pnr/` the unit layout flow |
@@ -73,7 +73,7 @@ Verilator 5.052, slang, Yosys and Python 3 with the packages in
 | `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets |
 | `make test` | unit and top-level tests, directed and random on fixed seeds, and the performance targets |
 | `make model` | rumur on the protocol models (outside CI) |
-| `make formal` | SymbiYosys proofs of a four-entry ordering engine, the index pool, the B-slot ring and a four-record snoop unit (outside CI) |
+| `make formal` | SymbiYosys proofs of a four-entry ordering engine, the index pool, the B-slot ring a four-record snoop unit and a four-tracker read reorder buffer (outside CI) |
 | `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count (outside CI) |
 | `make mutants` | runs the mutant table (outside CI) |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 (outside CI) |
@@ -100,7 +100,7 @@ Other results are listed below.
 | Check | Result |
 |---|---|
 | `make model` | four runs pass: snoop configuration 130,007 states in 9 s, retry configuration 1,343,434 states in 113 s, fault configuration 885,858 states in 57 s, pipeline model 42,352 states in 3 s |
-| `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached Snoop unit at four line records: no two records of one line requesting, retried, granted or committed without `COMP` at once, no counterexample to depth 16 (abc bmc3, bounded); 6 cover points reached. Snoop decision stage at four answer slots: every decided snoop answered within 9 cycles while RSP.S has a credit and the ordering engine retires a forced or busy tracker within 4 cycles, no counterexample to depth 13 (abc bmc3, bounded). Adding the two lookup cycles and the port registers, by reasoning and not by proof, gives at most 14 cycles from SNP to `SNP_RSP` for a snoop that finds a free slot |
+| `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached Snoop unit at four line records: no two records of one line requesting, retried, granted or committed without `COMP` at once, no counterexample to depth 16 (abc bmc3, bounded); 6 cover points reached. Snoop decision stage at four answer slots: every decided snoop answered within 9 cycles while RSP.S has a credit and the ordering engine retires a forced or busy tracker within 4 cycles, no counterexample to depth 13 (abc bmc3, bounded). Adding the two lookup cycles and the port registers, by reasoning and not by proof, gives at most 14 cycles from SNP to `SNP_RSP` for a snoop that finds a free slot Read reorder buffer with two ID lists, bursts of up to two lines and lines of up to two beats: at four trackers every delivered line was appended, has arrived, is delivered once and in the order of its ID list, proved unbounded (abc pdr, 115 s); at two trackers an arrived list head is delivered within 6 cycles in which RREADY is high, proved unbounded (5 fails); 5 cover points reached |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
 | `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
@@ -188,7 +188,6 @@ marked in the runners' known-issue lists.
 | mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
 | coverage | the `coverage` target does not exist yet. |
 | protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
-| one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
 | snoop proofs bounded | one live grant per line is proved on a four-record snoop unit only to depth 16, and the snoop answer bound only to depth 13 on the decision stage alone (the two lookup cycles ahead of it have no stall and are not part of the proof). Unbounded runs with abc pdr did not finish in about 20 minutes (one grant per line) and 10 minutes (answer bound). |
 | head answered `CANCELLED` while merging | a strict head whose `GRANT_DATA` merge is still in progress (two cycles) is not eligible in the ordering engine, so a snoop in that window is answered `CANCELLED`. The head-protection assertion leaves that window out. |
 | grant carried by the snoop query | the ordering engine's own proof and unit bench tie the new query-grant input to zero, so only the snoop unit bench and the top-level tests drive it. |
@@ -198,6 +197,7 @@ marked in the runners' known-issue lists.
 | read held across three clears | `test_read_held_across_three_clears` fails. Each strict write that fails right after a clear reopens the cleared window (CONTAIN_FIRST reads 3 where 11, 13 and 14 are expected), so read D, stamped 13 and accepted after the third clear, is answered SLVERR where the window rule needs OKAY. |
 | sequence wrap under a waiting read | `test_read_waits_across_sequence_wrap` fails. Reads stamped 2 wait at the gate while 32,769 strict writes commit, then a strict write fails, and the read engine's `a_gate_ordered` assertion fires as R resumes. Strict numbers are compared modulo 2^16, and the specification does not bound how far the committed sequence may run ahead of a waiting read. |
 | failure rules missing from the specification | section 8.3 does not say what a failure while a window is open does, or an `ERROR` that reaches a line of a window after its clear. `test_failure_while_window_open` and `test_error_after_clear` test the rule that such a failure opens no window and that a clear closes every open window. Both pass. |
+| reorder buffer bound at four trackers | the delivery bound is proved only at two trackers. At four trackers abc pdr did not settle it in the runs made (the longest about 30 minutes), so `make formal` leaves that size out. The same bound, with a limit for full-size bursts, is checked as concurrent SVA in every simulation. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
 | layout of the units | `make pnr` has passed for `agl_csr` only. `agl_merge` was started and has no result yet, and `agl_wr_order`, `agl_fab_engine`, `agl_axi_front`, `agl_rd_engine`, `agl_snoop_hazard` and `agl_line_buffer` have not been run. The synthesis-only pass (`make pnr-synth`) has run for all eight. |
 | layout port budgets | each unit is laid out alone with half-cycle budgets on its ports, so a path that crosses units is timed in two halves and the wires between units are not seen. The top itself is not laid out. |
