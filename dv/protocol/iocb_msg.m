@@ -19,10 +19,13 @@ const
   READS    : 1;   -- one read by bridge 0
   RELAXED  : 1;   -- second write of bridge 0 may be relaxed
   PARTIAL  : 1;   -- second write of bridge 0 may be partial
-  ERRORS   : 0;   -- one ERROR on a write request
-  TIMEOUTS : 0;   -- one timeout
-  SPURIOUS : 0;   -- one RETRY with a resource free
-  CLEARS   : 0;   -- one containment clear
+  ERRORS   : 0;   -- ERROR on a write request
+  TIMEOUTS : 0;   -- timeouts
+  SPURIOUS : 0;   -- RETRY with a resource free
+  POISON   : 0;   -- poisoned line at the home
+  FAULTS   : 1;   -- faults of the enabled kinds per run
+  RDSHORT  : 0;   -- a read needs a free grant resource
+  CLEARS   : 0;   -- containment clears per run
   PROGRESS : 1;   -- check that the drained state stays reachable
 
 type
@@ -33,6 +36,7 @@ type
   Ver  : 0..MAXV;
   Seq  : 0..NS+1;
   Cnt  : 0..NS+2;
+  Win  : 0..CLEARS;
 
   RecSt : enum {
     R_FREE, R_CHAIN, R_SENDQ, R_REQ, R_RETRIED, R_GRANTED, R_CANCELQ,
@@ -55,6 +59,7 @@ type
     line     : Lid;
     credited : boolean;
     ver      : Ver;
+    poison   : boolean;
   end;
 
   Queue : record
@@ -73,6 +78,7 @@ type
     live     : boolean;   -- tracker not yet retired
     failed   : boolean;   -- tracker retires failed
     gver     : Ver;       -- line version carried by GRANT_DATA
+    gpois    : boolean;   -- poison carried by GRANT_DATA
   end;
 
   Bridge : record
@@ -87,17 +93,15 @@ type
     rline    : Lid;
     rstamp   : Seq;
     rage     : 0..NS;     -- writes accepted before the read
-    repoch   : boolean;
+    rclears  : Win;       -- windows closed before the read
     rcred    : boolean;
     rretries : 0..RLIM;
 
-    -- containment window
-    copen    : boolean;
-    cclosed  : boolean;
-    cfirst   : Seq;
-    clast    : Seq;
-    cepoch   : boolean;
-    epoch    : boolean;
+    -- containment windows, only the latest may be open
+    nwin     : 0..CLEARS+1;
+    wopen    : boolean;
+    wfirst   : array [Win] of Seq;
+    wlast    : array [Win] of Seq;
 
     -- lanes out
     reqw     : Queue;
@@ -126,6 +130,7 @@ var
   pst      : array [Lid] of PhSt;
   pver     : array [Lid] of Ver;
   pwant    : array [Lid] of boolean;
+  mpois    : array [Lid] of boolean;
   gnt      : array [Lid] of Grant;
   snp      : array [Bid] of array [Lid] of boolean;
   freeres  : 0..NRES;
@@ -133,8 +138,8 @@ var
   owed     : array [Bid] of Cnt;
 
   -- budgets for rare events
-  faultbud : 0..1;   -- one ERROR, timeout or spurious RETRY per run
-  clrbud   : 0..1;
+  faultbud : 0..FAULTS;
+  clrbud   : 0..CLEARS;
   phbud    : 0..1;
 
   -- ghosts
@@ -142,6 +147,10 @@ var
   wapplied : array [Bid] of array [Sid] of boolean;
   wsent    : array [Bid] of array [Sid] of boolean;
   wtime    : array [Sid] of Ver;   -- bridge 0, kept while its read is open
+  clearseq : array [Bid] of Seq;   -- strict sequence at the latest clear
+  rack     : array [Bid] of Seq;   -- clearseq when the read was accepted
+  rfree    : array [Bid] of boolean;   -- no window open at read acceptance
+  rhit     : array [Bid] of boolean;   -- a window opened at or below the stamp since
 
 -- ============================================================================
 -- Queues
@@ -155,7 +164,13 @@ begin
   q.m[q.n].line := l;
   q.m[q.n].credited := cr;
   q.m[q.n].ver := v;
+  q.m[q.n].poison := false;
   q.n := q.n + 1;
+end;
+
+procedure MarkPoison(var q : Queue; p : boolean);
+begin
+  q.m[q.n-1].poison := p;
 end;
 
 procedure PushNoLine(var q : Queue; t : MsgT);
@@ -166,6 +181,7 @@ begin
   undefine q.m[q.n].line;
   q.m[q.n].credited := false;
   q.m[q.n].ver := 0;
+  q.m[q.n].poison := false;
   q.n := q.n + 1;
 end;
 
@@ -199,15 +215,17 @@ begin
   return forall o : Sid do o < s -> !br[b].rec[o].live endforall;
 end;
 
+function LatestOpen(b : Bid) : boolean;
+begin
+  return br[b].nwin > 0 & br[b].wopen;
+end;
+
 function InWindow(b : Bid; q : Seq) : boolean;
 begin
-  if br[b].copen then
-    return q >= br[b].cfirst;
-  elsif br[b].cclosed then
-    return q >= br[b].cfirst & q <= br[b].clast;
-  else
-    return false;
-  endif;
+  return exists w : Win do
+    w < br[b].nwin & q >= br[b].wfirst[w]
+    & ((w = br[b].nwin - 1 & br[b].wopen) | q <= br[b].wlast[w])
+  endexists;
 end;
 
 function Contained(b : Bid; s : Sid) : boolean;
@@ -215,16 +233,13 @@ begin
   return br[b].rec[s].strict & InWindow(b, br[b].rec[s].seq);
 end;
 
+-- Window w is closed by clear w+1, so the read was accepted no later than
+-- that clear exactly when fewer than w+1 windows had closed.
 function ReadContained(b : Bid) : boolean;
 begin
-  if br[b].copen then
-    return br[b].rstamp >= br[b].cfirst;
-  elsif br[b].cclosed then
-    return br[b].repoch = br[b].cepoch
-         & br[b].rstamp >= br[b].cfirst & br[b].rstamp <= br[b].clast;
-  else
-    return false;
-  endif;
+  return exists w : Win do
+    w < br[b].nwin & br[b].wfirst[w] <= br[b].rstamp & br[b].rclears <= w
+  endexists;
 end;
 
 -- an older record of the same line has not ended
@@ -238,12 +253,14 @@ end;
 
 procedure OpenWindow(b : Bid);
 begin
-  if !br[b].copen then
-    br[b].copen := true;
-    br[b].cclosed := false;
-    br[b].cfirst := br[b].cseq + 1;
-    br[b].cepoch := br[b].epoch;
-    undefine br[b].clast;
+  if !LatestOpen(b) then
+    assert br[b].nwin <= CLEARS "window count";
+    br[b].wfirst[br[b].nwin] := br[b].cseq + 1;
+    br[b].nwin := br[b].nwin + 1;
+    br[b].wopen := true;
+    if br[b].rd = D_GATE & br[b].cseq + 1 <= br[b].rstamp then
+      rhit[b] := true;
+    endif;
   endif;
 end;
 
@@ -254,6 +271,7 @@ begin
   undefine br[b].rec[s].credited;
   undefine br[b].rec[s].retries;
   undefine br[b].rec[s].gver;
+  undefine br[b].rec[s].gpois;
   undefine br[b].rec[s].part;
 end;
 
@@ -263,10 +281,13 @@ begin
   undefine br[b].rline;
   undefine br[b].rstamp;
   undefine br[b].rage;
-  undefine br[b].repoch;
+  undefine br[b].rclears;
   undefine br[b].rcred;
   undefine br[b].rretries;
   undefine wtime;
+  undefine rack[b];
+  undefine rfree[b];
+  undefine rhit[b];
 end;
 
 procedure Commit(b : Bid; s : Sid);
@@ -274,6 +295,7 @@ begin
   alias r : br[b].rec[s] do
     if r.part then
       Push(br[b].dato, M_COMMIT, s, r.line, false, r.gver);
+      MarkPoison(br[b].dato, r.gpois);
     else
       Push(br[b].dato, M_COMMIT, s, r.line, false, 0);
     endif;
@@ -281,6 +303,7 @@ begin
     r.st := R_COMMITTED;
     r.live := false;
     undefine r.gver;
+    undefine r.gpois;
     undefine r.retries;
     if r.strict then
       br[b].cseq := r.seq;
@@ -337,6 +360,7 @@ begin
   gnt[l].tag := s;
   if part then
     Push(br[b].hq, M_GDATA, s, l, false, mem[l]);
+    MarkPoison(br[b].hq, mpois[l]);
   else
     Push(br[b].hq, M_GRANT, s, l, false, 0);
   endif;
@@ -372,12 +396,11 @@ begin
     if b = 0 & READS = 1 then
       br[b].rd := D_NONE;
     endif;
-    br[b].copen := false;
-    br[b].cclosed := false;
-    undefine br[b].cfirst;
-    undefine br[b].clast;
-    undefine br[b].cepoch;
-    br[b].epoch := false;
+    br[b].nwin := 0;
+    br[b].wopen := false;
+    undefine br[b].wfirst;
+    undefine br[b].wlast;
+    clearseq[b] := 0;
     undefine br[b].reqw;
     br[b].reqw.n := 0;
     undefine br[b].reqr;
@@ -403,14 +426,15 @@ begin
     pst[l] := P_I;
     undefine pver[l];
     pwant[l] := false;
+    mpois[l] := false;
     gnt[l].live := false;
     undefine gnt[l].b;
     undefine gnt[l].tag;
   endfor;
   freeres := NRES;
   reserved := 0;
-  if ERRORS + TIMEOUTS + SPURIOUS > 0 then
-    faultbud := 1;
+  if ERRORS + TIMEOUTS + SPURIOUS + POISON > 0 then
+    faultbud := FAULTS;
   else
     faultbud := 0;
   endif;
@@ -467,7 +491,14 @@ ruleset b : Bid; l : Lid do
     br[b].rline := l;
     br[b].rstamp := br[b].seqctr;
     br[b].rage := br[b].issued;
-    br[b].repoch := br[b].epoch;
+    if LatestOpen(b) then
+      br[b].rclears := br[b].nwin - 1;
+    else
+      br[b].rclears := br[b].nwin;
+    endif;
+    rack[b] := clearseq[b];
+    rfree[b] := !LatestOpen(b);
+    rhit[b] := false;
     br[b].rcred := false;
     br[b].rretries := 0;
   end;
@@ -526,6 +557,7 @@ ruleset b : Bid; s : Sid do
       if r.st = R_GRANTED then
         r.st := R_CANCELQ;
         undefine r.gver;
+        undefine r.gpois;
       elsif r.st = R_REQ then
         r.st := R_ORPH_REQ;
       elsif r.st = R_SENDQ & r.credited then
@@ -541,14 +573,13 @@ endruleset;
 
 ruleset b : Bid do
   rule "contain clear"
-    br[b].copen & clrbud > 0
+    LatestOpen(b) & clrbud > 0
   ==>
   begin
     clrbud := clrbud - 1;
-    br[b].copen := false;
-    br[b].cclosed := true;
-    br[b].clast := br[b].seqctr;
-    br[b].epoch := !br[b].epoch;
+    br[b].wopen := false;
+    br[b].wlast[br[b].nwin - 1] := br[b].seqctr;
+    clearseq[b] := br[b].seqctr;
   end;
 endruleset;
 
@@ -562,9 +593,17 @@ ruleset b : Bid do
   ==>
   begin
     if ReadContained(b) then
+      assert !rfree[b] | rhit[b] "read after every clear answered by containment";
       ReadDone(b);
       anyfail := true;
     else
+      -- every lost strict write at or below the stamp was cleared before the read
+      for s : Sid do
+        if s < br[b].rage & br[b].rec[s].strict & br[b].rec[s].seq <= br[b].rstamp
+           & !wsent[b][s] then
+          assert br[b].rec[s].seq <= rack[b] "read stamped in an uncleared window answered OKAY";
+        endif;
+      endfor;
       br[b].rd := D_SENDQ;
     endif;
   end;
@@ -687,7 +726,7 @@ begin
   endif;
 end;
 
-procedure WriteResponse(b : Bid; s : Sid; t : MsgT; v : Ver);
+procedure WriteResponse(b : Bid; s : Sid; t : MsgT; v : Ver; p : boolean);
 begin
   alias r : br[b].rec[s] do
     if r.st = R_REQ then
@@ -695,6 +734,7 @@ begin
         r.st := R_GRANTED;
         if t = M_GDATA then
           r.gver := v;
+          r.gpois := p;
         endif;
       elsif t = M_RETRY then
         if r.retries < RLIM then
@@ -754,7 +794,7 @@ ruleset b : Bid do
     elsif m.tag = RTAG then
       ReadResponse(b, m.t);
     else
-      WriteResponse(b, m.tag, m.t, m.ver);
+      WriteResponse(b, m.tag, m.t, m.ver, m.poison);
     endif;
   end;
 
@@ -785,6 +825,7 @@ ruleset b : Bid do
             r.st := R_SENDQ;
             r.credited := false;
             undefine r.gver;
+            undefine r.gpois;
             Push(br[b].rsps, M_CANCELLED, 0, l, false, 0);
           endif;
         endif;
@@ -917,6 +958,7 @@ ruleset b : Bid do
 
   rule "home read"
     br[b].reqr.n > 0 & !Busy(br[b].reqr.m[0].line) & Room(br[b].dati)
+    & (RDSHORT = 0 | br[b].reqr.m[0].credited | (freeres > 0 & !OwedAny()))
   ==>
   var m : Msg;
   begin
@@ -941,6 +983,20 @@ ruleset b : Bid do
   var m : Msg;
   begin
     faultbud := faultbud - 1;
+    m := br[b].reqr.m[0];
+    Pop(br[b].reqr);
+    owed[b] := owed[b] + 1;
+    Push(br[b].hq, M_RETRY, RTAG, m.line, false, 0);
+  end;
+
+  -- Under RDSHORT a read takes a grant resource for its data, so a read
+  -- meets the same shortage as a write.
+  rule "home retry read for a resource"
+    br[b].reqr.n > 0 & !br[b].reqr.m[0].credited & !Busy(br[b].reqr.m[0].line)
+    & RDSHORT = 1 & (freeres = 0 | OwedAny()) & Room(br[b].hq)
+  ==>
+  var m : Msg;
+  begin
     m := br[b].reqr.m[0];
     Pop(br[b].reqr);
     owed[b] := owed[b] + 1;
@@ -997,7 +1053,9 @@ begin
   endif;
   if br[b].rec[s].part then
     assert m.ver = latest[m.line] "merge over stale grant data";
+    assert m.poison = mpois[m.line] "merge changed the poison of grant data";
   endif;
+  mpois[m.line] := m.poison;
 
   -- strict order at the home
   if br[b].rec[s].strict then
@@ -1049,6 +1107,22 @@ ruleset b : Bid do
       endif;
       EndGrant(m.line);
     endif;
+  end;
+endruleset;
+
+-- ============================================================================
+-- Home: poison
+-- ============================================================================
+
+-- The home copy turns poisoned only while the line has no live grant, because
+-- a merged COMMIT rewrites every byte and clears poison that came later.
+ruleset l : Lid do
+  rule "home poisons line"
+    POISON = 1 & faultbud > 0 & !Busy(l) & pst[l] = P_I & !mpois[l]
+  ==>
+  begin
+    faultbud := faultbud - 1;
+    mpois[l] := true;
   end;
 endruleset;
 
@@ -1140,3 +1214,55 @@ invariant "exactly-once commit without errors"
 -- With PROGRESS at 0 only rumur's deadlock check remains
 liveness "always drains"
   PROGRESS = 0 | Drained();
+
+-- ============================================================================
+-- Cover points
+-- ============================================================================
+
+-- Each holds trivially where its events are off, so a run fails only when an
+-- enabled event is never reached.
+cover "read meets a modified phantom copy and a live strict write"
+  READS = 0 | PHANTOM = 0
+  | (br[0].reqr.n > 0 & pst[br[0].reqr.m[0].line] = P_M
+     & exists s : Sid do
+         br[0].rec[s].live & br[0].rec[s].strict
+         & br[0].rec[s].line = br[0].reqr.m[0].line
+       endexists);
+
+cover "read and write retried together"
+  RDSHORT = 0
+  | (br[0].rd = D_RETRIED
+     & exists b : Bid do exists s : Sid do br[b].rec[s].st = R_RETRIED endexists endexists);
+
+cover "credited read at the home"
+  RDSHORT = 0 | (br[0].reqr.n > 0 & br[0].reqr.m[0].credited);
+
+cover "poisoned merge committed"
+  POISON = 0 | PARTIAL = 0
+  | exists b : Bid do br[b].dato.n > 0 & br[b].dato.m[0].poison endexists;
+
+cover "partial line failed"
+  PARTIAL = 0 | ERRORS + TIMEOUTS = 0
+  | exists b : Bid do exists s : Sid do
+      br[b].rec[s].st != R_FREE & br[b].rec[s].st != R_ENDED
+      & br[b].rec[s].failed & br[b].rec[s].part
+    endexists endexists;
+
+cover "merged grant cancelled"
+  PARTIAL = 0 | ERRORS + TIMEOUTS = 0
+  | exists b : Bid do exists s : Sid do
+      br[b].rec[s].st = R_CANCELQ & br[b].rec[s].part
+    endexists endexists;
+
+cover "read judged by a closed window after a second window opened"
+  READS = 0 | CLEARS = 0 | FAULTS < 2
+  | (br[0].rd = D_GATE & br[0].cseq >= br[0].rstamp & br[0].nwin = 2
+     & br[0].rclears = 0 & br[0].wfirst[0] <= br[0].rstamp
+     & br[0].wfirst[1] > br[0].rstamp);
+
+cover "read waits across two clears"
+  READS = 0 | CLEARS < 2
+  | (br[0].rd = D_GATE & br[0].nwin = 2 & !br[0].wopen & br[0].rclears = 0);
+
+cover "read accepted after a clear proceeds"
+  READS = 0 | CLEARS = 0 | (br[0].rd = D_SENDQ & br[0].rclears > 0);

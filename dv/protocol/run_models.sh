@@ -18,10 +18,13 @@ mkdir -p "$out"
 # ============================================================================
 # name        model        constants
 configs=(
-  "msg_snoop  iocb_msg.m   NW1=2 NL=2 NRES=4 DQD=2 PHANTOM=1 READS=0 RELAXED=1 PARTIAL=1 ERRORS=0 TIMEOUTS=0 SPURIOUS=0 CLEARS=0 PROGRESS=1"
-  "msg_retry  iocb_msg.m   NW1=2 NL=3 NRES=2 DQD=1 PHANTOM=0 READS=0 RELAXED=0 PARTIAL=0 ERRORS=1 TIMEOUTS=0 SPURIOUS=0 CLEARS=0 PROGRESS=1"
-  "msg_fault  iocb_msg.m   NW1=1 NL=2 NRES=4 DQD=1 PHANTOM=0 READS=1 RELAXED=1 PARTIAL=0 ERRORS=1 TIMEOUTS=1 SPURIOUS=1 CLEARS=1 PROGRESS=1"
-  "pipe       iocb_pipe.m"
+  "msg_snoop    iocb_msg.m   NW1=2 NL=2 NRES=4 DQD=2 PHANTOM=1 READS=0 RDSHORT=0 RELAXED=1 PARTIAL=1 ERRORS=0 TIMEOUTS=0 SPURIOUS=0 POISON=0 FAULTS=1 CLEARS=0 PROGRESS=1"
+  "msg_retry    iocb_msg.m   NW1=2 NL=3 NRES=2 DQD=1 PHANTOM=0 READS=0 RDSHORT=0 RELAXED=0 PARTIAL=0 ERRORS=1 TIMEOUTS=0 SPURIOUS=0 POISON=0 FAULTS=1 CLEARS=0 PROGRESS=1"
+  "msg_fault    iocb_msg.m   NW1=1 NL=2 NRES=4 DQD=1 PHANTOM=0 READS=1 RDSHORT=0 RELAXED=1 PARTIAL=0 ERRORS=1 TIMEOUTS=1 SPURIOUS=1 POISON=0 FAULTS=2 CLEARS=2 PROGRESS=1"
+  "msg_phread   iocb_msg.m   NW1=1 NL=2 NRES=4 DQD=1 PHANTOM=1 READS=1 RDSHORT=0 RELAXED=0 PARTIAL=0 ERRORS=0 TIMEOUTS=0 SPURIOUS=0 POISON=0 FAULTS=1 CLEARS=0 PROGRESS=1"
+  "msg_rdshort  iocb_msg.m   NW1=1 NL=2 NRES=1 DQD=1 PHANTOM=0 READS=1 RDSHORT=1 RELAXED=0 PARTIAL=0 ERRORS=0 TIMEOUTS=0 SPURIOUS=0 POISON=0 FAULTS=1 CLEARS=0 PROGRESS=1"
+  "msg_partfail iocb_msg.m   NW1=1 NL=2 NRES=4 DQD=1 PHANTOM=0 READS=0 RDSHORT=0 RELAXED=1 PARTIAL=1 ERRORS=1 TIMEOUTS=1 SPURIOUS=0 POISON=1 FAULTS=1 CLEARS=1 PROGRESS=1"
+  "pipe         iocb_pipe.m"
 )
 
 # ============================================================================
@@ -75,8 +78,13 @@ check() {
     echo "$name: pass, $figures, $seconds s"
     return 0
   fi
-  local reason steps
+  local reason steps missed
   reason=$(grep -A3 "error trace for the error" "$log" | grep -m1 -v -E 'error trace|^\s*$' | sed 's/^\s*//')
+  missed=$(grep -E '^\s*cover ".*" not hit' "$log" | sed -E 's/^\s*cover "(.*)" not hit/\1/' | paste -sd ';' -)
+  if [ -z "$reason" ] && [ -n "$missed" ]; then
+    echo "$name: FAIL, cover not reached: $missed, ${figures:-no figures}, $seconds s, see $log"
+    return 1
+  fi
   steps=$(grep -c -E '^Rule .* fired\.$' "$log")
   echo "$name: FAIL, ${reason:-no result in log}, counterexample of $steps steps, ${figures:-no figures}, $seconds s, see $log"
   return 1
