@@ -1006,17 +1006,18 @@ catches it. These copies are deliberate test bugs and are not part of the
 product. Each copy was run in the configuration named, and each failed with a
 counterexample. The trace length counts the rules fired after reset.
 
-========================================================================= ========= ========================================== ===== ======================================
-Fix removed                                                               Run       Check that fails                           Trace Test
-========================================================================= ========= ========================================== ===== ======================================
-review finding 1, a lookup drops a hit on a record that ends during it    pipe      no wait on a free record                   5     test_lookup_hit_ends_in_second_cycle
-review finding 3, the home reclaims a resource for a credit grant         msg_retry deadlock                                   16    test_both_heads_retried_resources_held
-review finding 4, the home holds a request until the bridge's ``SNP_RSP`` msg_snoop one live grant per line                    17    test_rerequest_overtakes_cancelled
-review finding 8, a snoop drops a queued ``CANCEL``                       msg_fault ``CANCELLED`` for a grant that is not live 12    test_snoop_drops_queued_cancel
-second review case 17, a grant invalidates every other copy               msg_snoop no stale shared copy                       8     test_grant_with_phantom_shared_copy
-second review case 17, commits become visible in DAT.O order              msg_snoop strict order at the home                   14    test_two_commits_queued_on_dato
-second review case 19, a retried line failed by containment ends          msg_retry deadlock                                   29    test_contained_retry_ends_record
-========================================================================= ========= ========================================== ===== ======================================
+========================================================================= =========== ================================================= ===== ======================================
+Fix removed                                                               Run         Check that fails                                  Trace Test
+========================================================================= =========== ================================================= ===== ======================================
+review finding 1, a lookup drops a hit on a record that ends during it    pipe        no wait on a free record                          5     test_lookup_hit_ends_in_second_cycle
+review finding 3, the home reclaims a resource for a credit grant         msg_retry   deadlock                                          16    test_both_heads_retried_resources_held
+review finding 4, the home holds a request until the bridge's ``SNP_RSP`` msg_snoop   one live grant per line                           17    test_rerequest_overtakes_cancelled
+review finding 8, a snoop drops a queued ``CANCEL``                       msg_fault   ``CANCELLED`` for a grant that is not live        12    test_snoop_drops_queued_cancel
+second review case 17, a grant invalidates every other copy               msg_snoop   no stale shared copy                              8     test_grant_with_phantom_shared_copy
+second review case 17, commits become visible in DAT.O order              msg_snoop   strict order at the home                          14    test_two_commits_queued_on_dato
+second review case 19, a retried line failed by containment ends          msg_retry   deadlock                                          29    test_contained_retry_ends_record
+section 8.3, a read is judged by every containment window since reset     msg_contain read stamped in an uncleared window answered OKAY 13    test_read_held_past_clear_relaxed_fail
+========================================================================= =========== ================================================= ===== ======================================
 
 Removing the hold of finding 4 leaves the home to do something else with the
 early re-request. The copy takes the request as the end of the snooped grant
@@ -1025,7 +1026,11 @@ the queued ``CANCEL``. The first copy for case 17 writes back a modified copy
 but leaves a shared copy valid, and the second applies the younger of two
 ``COMMIT`` messages waiting on DAT.O first. The copy for case 19 leaves the
 contained line waiting for a credit grant, which skips it because its tracker
-has retired.
+has retired. The copy for section 8.3 keeps only the latest window and judges
+a closed window by a 1-bit epoch, as the earlier rule did. Once a relaxed
+line's failure has opened a second window above the read's stamp, the copy
+answers the read from the fabric, although the strict write at its stamp was
+lost and the read was accepted before the clear.
 
 13. Test Plan
 =============
@@ -1062,14 +1067,15 @@ test_reset_under_traffic               reset in mid-traffic, then access in the 
 The tests below follow the counterexamples of section 12.5, one test each,
 with the events in the order of the trace.
 
-====================================== ============================================================================================================================================= ==========================================================================
-Test                                   Stimulus                                                                                                                                      Check
-====================================== ============================================================================================================================================= ==========================================================================
-test_lookup_hit_ends_in_second_cycle   lines X, Y and X on three consecutive cycles, X's grant and a snoop of X in the fourth, X's ``COMP`` in the fifth                             the second X line requests and commits after the first, no hang
-test_both_heads_retried_resources_held two bridges, two home resources, each bridge writes line 0 and then another line, both younger writes are granted first                       both heads are retried, the home snoops a granted line, both streams drain
-test_rerequest_overtakes_cancelled     write line 0 then line 1, another agent requests line 1 after its grant, RSP.S held so the re-request reaches the home first                  no second grant before ``CANCELLED``, one owner of line 1
-test_snoop_drops_queued_cancel         a write to line 0 times out, its late grant arrives while REQ.W credits are zero, the other bridge requests line 0                            one ``CANCELLED`` and no ``CANCEL`` for the late grant
-test_grant_with_phantom_shared_copy    a phantom agent reads line 0, then a strict write to line 0 is granted and commits                                                            the phantom copy is invalidated before the grant
-test_two_commits_queued_on_dato        strict writes to line 1 and then line 0, both granted, both ``COMMIT`` messages on DAT.O before the home takes the first                      the home makes line 1 visible before line 0
-test_contained_retry_ends_record       the other bridge holds both resources, the first write gets ``ERROR``, the second is retried and containment fails it before its credit grant the record ends, ``CRD_RETURN`` is sent, the bridge drains
-====================================== ============================================================================================================================================= ==========================================================================
+====================================== ========================================================================================================================================================== ==========================================================================
+Test                                   Stimulus                                                                                                                                                   Check
+====================================== ========================================================================================================================================================== ==========================================================================
+test_lookup_hit_ends_in_second_cycle   lines X, Y and X on three consecutive cycles, X's grant and a snoop of X in the fourth, X's ``COMP`` in the fifth                                          the second X line requests and commits after the first, no hang
+test_both_heads_retried_resources_held two bridges, two home resources, each bridge writes line 0 and then another line, both younger writes are granted first                                    both heads are retried, the home snoops a granted line, both streams drain
+test_rerequest_overtakes_cancelled     write line 0 then line 1, another agent requests line 1 after its grant, RSP.S held so the re-request reaches the home first                               no second grant before ``CANCELLED``, one owner of line 1
+test_snoop_drops_queued_cancel         a write to line 0 times out, its late grant arrives while REQ.W credits are zero, the other bridge requests line 0                                         one ``CANCELLED`` and no ``CANCEL`` for the late grant
+test_grant_with_phantom_shared_copy    a phantom agent reads line 0, then a strict write to line 0 is granted and commits                                                                         the phantom copy is invalidated before the grant
+test_two_commits_queued_on_dato        strict writes to line 1 and then line 0, both granted, both ``COMMIT`` messages on DAT.O before the home takes the first                                   the home makes line 1 visible before line 0
+test_contained_retry_ends_record       the other bridge holds both resources, the first write gets ``ERROR``, the second is retried and containment fails it before its credit grant              the record ends, ``CRD_RETURN`` is sent, the bridge drains
+test_read_held_past_clear_relaxed_fail strict write to line 0, relaxed write to line 1, a read of line 0 held at the gate, ``ERROR`` for the strict write, a clear, ``ERROR`` for the relaxed one the read gets SLVERR with zero data and sends no ``READ``
+====================================== ========================================================================================================================================================== ==========================================================================

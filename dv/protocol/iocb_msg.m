@@ -540,14 +540,15 @@ ruleset b : Bid; s : Sid do
   end;
 
   -- A failed line retires only as the head, so the window opens before
-  -- any younger strict line can commit.
+  -- any younger strict line can commit. A line inside a window opens none,
+  -- even when it also failed on its own.
   rule "retire failed"
     br[b].rec[s].live & (br[b].rec[s].failed | Contained(b, s)) & IsHead(b, s)
   ==>
   begin
     alias r : br[b].rec[s] do
       anyfail := true;
-      if r.failed then
+      if r.failed & !Contained(b, s) then
         OpenWindow(b);
       endif;
       r.live := false;
@@ -1266,3 +1267,9 @@ cover "read waits across two clears"
 
 cover "read accepted after a clear proceeds"
   READS = 0 | CLEARS = 0 | (br[0].rd = D_SENDQ & br[0].rclears > 0);
+
+cover "line in a closed window fails on its own"
+  CLEARS = 0 | FAULTS < 2
+  | exists s : Sid do
+      br[0].rec[s].live & br[0].rec[s].failed & Contained(0, s) & !LatestOpen(0)
+    endexists;
