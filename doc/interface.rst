@@ -857,7 +857,8 @@ and DAT.O are separate queues with no order between them. SNP and RSP.A (with
 ``GRANT_DATA``) from the home to one bridge share one ordered queue, which is
 the order that rule 3 needs. A message that its receiver does not expect in
 its current state is an error. The home follows section 3.6, and a phantom
-agent can read or write a line through it.
+agent can read or write a line through it. The bridge keeps every containment
+window since reset and judges a read at the gate by the rule of section 8.3.
 
 The model checks the properties below in every reachable state. It also
 checks that no state other than the drained state is without a next step, and
@@ -871,40 +872,64 @@ deadlock and livelock.
   before it.
 * The home copy equals the newest data unless a phantom holds the line
   modified, and a phantom's shared copy is never stale.
-* A merged partial line is committed over current grant data.
+* A merged partial line is committed over current grant data and carries the
+  poison of that data.
+* A read answered from the fabric has no lost strict write at or below its
+  stamp, unless the number of that write is at or below the strict sequence C
+  of a clear taken before the read was accepted.
+* A read accepted while no window is open is answered by containment only
+  when a window opens later at or below its stamp.
 * Without any error every write commits exactly once, and every record,
   credit grant and home resource is returned.
 
+The two read checks use their own record of clears and window openings, not
+the window table that the gate uses. Each configuration also has cover
+points for its events, and a run in which an enabled event is never reached
+fails.
+
 One configuration with every event ran past five minutes, so the model is
-checked in the three configurations below. Each configuration enables a
+checked in the seven configurations below. Each configuration enables a
 subset of the events at the smallest size at which its requests collide.
 The first write of bridge 0 goes to line 0 and that of bridge 1 to line 0 or
 1. Later writes may go to any line.
 
-========= ===== ========= ======= ===== ===============================================================================================================================================
-Run       Lines Resources Writes  DAT.O Events
-========= ===== ========= ======= ===== ===============================================================================================================================================
-msg_snoop 2     4         2 and 2 2     phantom read or write, relaxed or partial second write of bridge 0, snoops, cancel and head protection
-msg_retry 3     2         2 and 2 1     retries for lack of a resource, credit grants, home reclaim, retry limit, one ``ERROR`` and containment
-msg_fault 2     4         2 and 1 1     one ``ERROR``, timeout or ``RETRY`` with a resource free, late responses, containment and its clear, one read, relaxed second write of bridge 0
-========= ===== ========= ======= ===== ===============================================================================================================================================
+============ ===== ========= ======= ===== ==================================================================================================================================================
+Run          Lines Resources Writes  DAT.O Events
+============ ===== ========= ======= ===== ==================================================================================================================================================
+msg_snoop    2     4         2 and 2 2     phantom read or write, relaxed or partial second write of bridge 0, snoops, cancel and head protection
+msg_retry    3     2         2 and 2 1     retries for lack of a resource, credit grants, home reclaim, retry limit, one ``ERROR`` and containment
+msg_fault    2     4         2 and 1 1     one ``ERROR``, timeout or ``RETRY`` with a resource free, late responses, containment and one clear, one read, relaxed second write of bridge 0
+msg_contain  2     4         2 and 1 1     two ``ERROR`` messages, two containment windows and two clears, one read, relaxed second write of bridge 0
+msg_phread   2     4         2 and 1 2     one read of bridge 0 while a phantom holds line 0 modified and strict writes of bridge 0 are in flight, relaxed or partial second write of bridge 0
+msg_rdshort  3     2         2 and 1 1     one read that needs a grant resource, retries of reads and writes for lack of a resource, credit grants in acceptance order, home reclaim, retry limit
+msg_partfail 2     4         2 and 1 1     partial second write of bridge 0 merged over ``GRANT_DATA``, one ``ERROR``, timeout or poisoned home copy, late responses, containment and one clear
+============ ===== ========= ======= ===== ==================================================================================================================================================
 
 The columns give the lines, the home grant resources, the writes of bridge 0
 and of bridge 1, and the depth of DAT.O. Every other lane holds one message.
-With a resource for every write, the home of msg_snoop and msg_fault never
-retries for lack of a resource. The properties apply as listed below.
+With a resource for every write, the home of the four-resource runs never
+retries for lack of a resource. In msg_rdshort a read takes a grant resource
+for its data, so the home answers a ``READ`` that is not credited with
+``RETRY`` while no resource is free or a credit grant is owed, as it does a
+write request. In msg_partfail the home copy of a line may turn poisoned once,
+while no grant of the line is live. The properties apply as listed below.
 
-================================== ========= ========== ==========
-Property                           msg_snoop msg_retry  msg_fault
-================================== ========= ========== ==========
-one live grant per line            checked   checked    checked
-strict order at the home           checked   checked    checked
-read freshness                     no read   no read    checked
-no lost dirty data, no stale copy  checked   no phantom no phantom
-merge over current grant data      checked   no merge   no merge
-exactly-once commit without errors checked   checked    checked
-deadlock, drained state reachable  checked   checked    checked
-================================== ========= ========== ==========
+================================== ========= ========== ========== =========== ========== =========== ============
+Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail
+================================== ========= ========== ========== =========== ========== =========== ============
+one live grant per line            checked   checked    checked    checked     checked    checked     checked
+strict order at the home           checked   checked    checked    checked     checked    checked     checked
+read freshness                     no read   no read    checked    checked     checked    checked     no read
+no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom
+merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked
+poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked
+read containment, both checks      no read   no read    checked    checked     no window  checked     no read
+exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked
+deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked
+================================== ========= ========== ========== =========== ========== =========== ============
+
+The runs of msg_retry for section 12.4 were stopped before they finished, so
+its column is what the configuration checks, not a result.
 
 12.2 Decisions made for the models
 ----------------------------------
@@ -914,8 +939,10 @@ specification.
 
 * A failed line whose credited reissue has not been sent returns that credit
   grant as ``CRD_RETURN``.
-* A line that fails only because it lies in the containment window does not
-  open the window again.
+* A strict line that lies in a containment window opens no window, even when
+  it also gets ``ERROR``, passes the retry limit or times out. Its data was
+  given up with that window, so strict lines accepted after the window's clear
+  still proceed.
 * A request waiting for a credit grant does not age towards a timeout.
 * The home may hold a request at the head of REQ.W or REQ.R while it waits for
   a snoop. It never holds DAT.O or RSP.S.
@@ -951,23 +978,44 @@ are left to the message model.
 The models are run by ``make model`` through the script beside them. Each run
 uses two threads and is stopped at five minutes, and a stopped run fails. The
 verifier is built with deadlock detection and without symmetry reduction. The
-figures below were measured by ``make model`` on a shared machine, and the
-time is that of the check alone, without building the verifier.
+figures below were measured by ``make model`` on a shared machine whose load
+average was about 20 on eight cores, and the time is that of the check alone,
+without building the verifier.
 
-========= ========= =========== ===== ======
-Run       States    Rules fired Time  Result
-========= ========= =========== ===== ======
-msg_snoop 130,007   447,226     9 s   pass
-msg_retry 1,343,434 5,536,040   113 s pass
-msg_fault 885,858   3,111,964   57 s  pass
-pipe      42,352    157,912     3 s   pass
-========= ========= =========== ===== ======
+============ =============== ============ ===== ==================
+Run          States          Rules fired  Time  Result
+============ =============== ============ ===== ==================
+msg_snoop    130,007         447,226      20 s  pass
+msg_retry    about 1,340,000 not reported 300 s stopped, undecided
+msg_fault    917,584         3,231,144    293 s pass
+msg_contain  458,662         1,750,919    70 s  pass
+msg_phread   500,527         1,802,876    88 s  pass
+msg_rdshort  177,958         669,629      92 s  pass
+msg_partfail 39,623          119,323      9 s   pass
+pipe         42,352          157,912      13 s  pass
+============ =============== ============ ===== ==================
+
+In both runs of msg_retry made for this table, the verifier explored about
+1.34 million states, in 197 s and in 241 s, and was stopped at five minutes
+while it proved that the drained state stays reachable. Its result is
+therefore undecided, and no error was reported before the stop. An earlier
+revision of the model checked 1,343,434 states of msg_retry and passed in
+113 s on a less loaded machine.
 
 A snoop configuration that also held the read explored about 3.9 million
 states in 147 s, and its check that the drained state stays reachable then
 proved only a few thousand states per second. That run was stopped, and the
-read was moved to msg_fault. The read multiplies the state count about thirty
-times, because it can be accepted at any point of the write traffic.
+read was moved to configurations with fewer writes. The read multiplies the
+state count about thirty times, because it can be accepted at any point of
+the write traffic. For the same reason msg_fault keeps one fault and one
+clear, and the second fault and clear are checked in msg_contain with
+``ERROR`` as the only fault. Run through the same script, a fault
+configuration with two faults of every kind and two clears explored about
+2.9 million states in 254 s, and one with ``ERROR`` and timeouts as the two
+faults explored about 1.65 million states in 229 s. Both were stopped at five
+minutes. The time of msg_fault is close to the limit at that load. An earlier
+revision of the model, with one window, checked 885,858 states of msg_fault in
+57 s on a less loaded machine.
 
 Every configuration leaves out the items below.
 
@@ -975,28 +1023,35 @@ Every configuration leaves out the items below.
   zero-mask lines are absent.
 * Each bridge makes at most two writes. Only the second write of bridge 0 may
   be relaxed or partial.
-* Only bridge 0 reads, once, from line 0 or the last line.
+* Only bridge 0 reads, once, from line 0 or the last line. With one read, the
+  AR hold after a clear and the two closed windows that the gate keeps for
+  waiting reads are not modelled. The gate judges the read by every window.
 * The phantom agent acts once, on line 0, and never evicts on its own. A grant
   or read at the home writes back or invalidates its copy instead.
-* Each lane other than DAT.O in msg_snoop holds one message, and link credits
-  are the room in a lane.
-* The retry limit is one, ``COMP`` with error and poison are absent, and at
-  most one fault and one containment clear occur per run.
+* Each lane other than DAT.O in msg_snoop and msg_phread holds one message,
+  and link credits are the room in a lane.
+* The retry limit is one, and ``COMP`` with error and poisoned ``READ_DATA``
+  are absent. Poison reaches the home copy only while the line has no live
+  grant, because a merged ``COMMIT`` rewrites every byte.
+* At most one fault and one clear occur per run, except in msg_contain.
 
 Each configuration also leaves out the items below, and another configuration
 checks them.
 
-========= ================================================================================================================================
-Run       Left out
-========= ================================================================================================================================
-msg_snoop reads, retries and credit grants, faults and containment
-msg_retry phantom agent, reads, relaxed and partial writes, timeouts and late responses, containment clear, DAT.O deeper than one
-msg_fault phantom agent, partial writes, resource shortage and reclaim, the retry limit, a second write of bridge 1, DAT.O deeper than one
-========= ================================================================================================================================
+============ ================================================================================================================================
+Run          Left out
+============ ================================================================================================================================
+msg_snoop    reads, retries and credit grants, faults and containment
+msg_retry    phantom agent, reads, relaxed and partial writes, timeouts and late responses, containment clear, DAT.O deeper than one
+msg_fault    phantom agent, partial writes, resource shortage and reclaim, the retry limit, a second write of bridge 1, DAT.O deeper than one, a second fault and clear
+msg_contain  phantom agent, partial writes, timeouts and late responses, ``RETRY`` with a resource free, resource shortage, a second write of bridge 1
+msg_phread   retries and credit grants, faults and containment, a second write of bridge 1
+msg_rdshort  phantom agent, relaxed and partial writes, faults other than the retry limit, containment clear, a second write of bridge 1
+msg_partfail phantom agent, reads, resource shortage and reclaim, ``RETRY`` with a resource free, a second write of bridge 1
+============ ================================================================================================================================
 
-Three combinations are checked in no configuration: a read together with the
-phantom agent, a read together with resource shortage, and a partial write
-together with any fault.
+No configuration checks a read together with a partial write and a fault, a
+phantom agent together with any fault, or two reads.
 
 12.5 Review faults in the models
 --------------------------------
