@@ -1025,7 +1025,10 @@ Every configuration leaves out the items below.
   be relaxed or partial.
 * Only bridge 0 reads, once, from line 0 or the last line. With one read, the
   AR hold after a clear and the two closed windows that the gate keeps for
-  waiting reads are not modelled. The gate judges the read by every window.
+  waiting reads are not modeled. The gate judges the read by every window,
+  and only once the read is ordered. A read that containment would answer
+  earlier gets the same answer then, because a window never stops
+  containing a read that it contains.
 * The phantom agent acts once, on line 0, and never evicts on its own. A grant
   or read at the home writes back or invalidates its copy instead.
 * Each lane other than DAT.O in msg_snoop and msg_phread holds one message,
