@@ -928,9 +928,6 @@ exactly-once commit without errors checked   checked    checked    checked     c
 deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked
 ================================== ========= ========== ========== =========== ========== =========== ============
 
-The runs of msg_retry for section 12.4 were stopped before they finished, so
-its column is what the configuration checks, not a result.
-
 12.2 Decisions made for the models
 ----------------------------------
 
@@ -982,25 +979,23 @@ figures below were measured by ``make model`` on a shared machine whose load
 average was about 20 on eight cores, and the time is that of the check alone,
 without building the verifier.
 
-============ =============== ============ ===== ==================
-Run          States          Rules fired  Time  Result
-============ =============== ============ ===== ==================
-msg_snoop    130,007         447,226      20 s  pass
-msg_retry    about 1,340,000 not reported 300 s stopped, undecided
-msg_fault    917,584         3,231,144    293 s pass
-msg_contain  458,662         1,750,919    70 s  pass
-msg_phread   500,527         1,802,876    88 s  pass
-msg_rdshort  177,958         669,629      92 s  pass
-msg_partfail 39,623          119,323      9 s   pass
-pipe         42,352          157,912      13 s  pass
-============ =============== ============ ===== ==================
+============ ========= =========== ===== ======
+Run          States    Rules fired Time  Result
+============ ========= =========== ===== ======
+msg_snoop    130,007   447,226     20 s  pass
+msg_retry    1,343,434 5,536,040   124 s pass
+msg_fault    917,584   3,231,144   293 s pass
+msg_contain  458,662   1,750,919   70 s  pass
+msg_phread   500,527   1,802,876   88 s  pass
+msg_rdshort  177,958   669,629     92 s  pass
+msg_partfail 39,623    119,323     9 s   pass
+pipe         42,352    157,912     13 s  pass
+============ ========= =========== ===== ======
 
-In both runs of msg_retry made for this table, the verifier explored about
-1.34 million states, in 197 s and in 241 s, and was stopped at five minutes
-while it proved that the drained state stays reachable. Its result is
-therefore undecided, and no error was reported before the stop. An earlier
-revision of the model checked 1,343,434 states of msg_retry and passed in
-113 s on a less loaded machine.
+The figures of msg_retry come from a later run of ``make model``, when the
+load average had fallen to about 10. Its two runs at a load of about 20
+explored the same states in 197 s and 241 s and were stopped at five minutes
+while they proved that the drained state stays reachable.
 
 A snoop configuration that also held the read explored about 3.9 million
 states in 147 s, and its check that the drained state stays reachable then

@@ -93,7 +93,7 @@ Other results are listed below.
 
 | Check | Result |
 |---|---|
-| `make model` | 7 of 8 runs pass: snoop configuration 130,007 states in 20 s, fault configuration 917,584 states in 293 s, two-window containment configuration 458,662 states in 70 s, phantom-owner read configuration 500,527 states in 88 s, read under resource shortage 177,958 states in 92 s, faulted partial write 39,623 states in 9 s, pipeline model 42,352 states in 13 s. The retry configuration was stopped at 300 s, undecided (see known issues). Times at a load average of about 20 on 8 cores |
+| `make model` | eight runs pass: snoop configuration 130,007 states in 20 s, retry configuration 1,343,434 states in 124 s, fault configuration 917,584 states in 293 s, two-window containment configuration 458,662 states in 70 s, phantom-owner read configuration 500,527 states in 88 s, read under resource shortage 177,958 states in 92 s, faulted partial write 39,623 states in 9 s, pipeline model 42,352 states in 13 s (load average about 20 on 8 cores, about 10 for the retry configuration) |
 | `make formal` | ordering engine at four trackers: exactly-once in-order commit proved unbounded (abc pdr); a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
 | `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
@@ -117,7 +117,7 @@ marked in the runners' known-issue lists.
 | coverage | the `coverage` target does not exist yet. |
 | two-bridge traces | `test_snoop_drops_queued_cancel` and `test_contained_retry_ends_record` need a second bridge and exist only as model traces. |
 | protocol model gaps | no configuration checks a read together with a partial write and a fault, a phantom agent together with any fault, or two reads, so the AR hold after a containment clear and the two closed windows that the read gate keeps are not model-checked. |
-| `make model` retry configuration undecided | on a machine loaded to about 20 on 8 cores, msg_retry explored its whole state space (about 1.34 million states) but was stopped at 300 s, twice, while proving that the drained state stays reachable. An earlier model revision passed it in 113 s on a less loaded machine. It needs a rerun on an idle machine or a cut. |
+| `make model` times under load | at a load average of about 20 on 8 cores the retry configuration was stopped at 300 s twice while proving that the drained state stays reachable, and the fault configuration took 293 s. The retry configuration passed in 124 s at a load of about 10. On a busy machine both can reach the five-minute limit. |
 | one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
 | rare loss of head protection | when a plain `GRANT` and a `GRANT_DATA` arrive in the same cycle and a snoop meets the delayed `GRANT`, the snoop is answered `CANCELLED` even for the head. The protocol stays correct, at the cost of a re-request. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
