@@ -99,7 +99,7 @@ Other results are listed below.
 
 | Check | Result |
 |---|---|
-| `make model` | four runs pass: snoop configuration 130,007 states in 9 s, retry configuration 1,343,434 states in 113 s, fault configuration 885,858 states in 57 s, pipeline model 42,352 states in 3 s |
+| `make model` | eight runs pass: snoop configuration 130,007 states in 20 s, retry configuration 1,343,434 states in 124 s, fault configuration 917,584 states in 293 s, two-window containment configuration 458,662 states in 70 s, phantom-owner read configuration 500,527 states in 88 s, read under resource shortage 177,958 states in 92 s, faulted partial write 39,623 states in 9 s, pipeline model 42,352 states in 13 s (load average about 20 on 8 cores, about 10 for the retry configuration) |
 | `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached Snoop unit at four line records: no two records of one line requesting, retried, granted or committed without `COMP` at once, no counterexample to depth 16 (abc bmc3, bounded); 6 cover points reached. Snoop decision stage at four answer slots: every decided snoop answered within 9 cycles while RSP.S has a credit and the ordering engine retires a forced or busy tracker within 4 cycles, no counterexample to depth 13 (abc bmc3, bounded). Adding the two lookup cycles and the port registers, by reasoning and not by proof, gives at most 14 cycles from SNP to `SNP_RSP` for a snoop that finds a free slot Read reorder buffer with two ID lists, bursts of up to two lines and lines of up to two beats: at four trackers every delivered line was appended, has arrived, is delivered once and in the order of its ID list, proved unbounded (abc pdr, 115 s); at two trackers an arrived list head is delivered within 6 cycles in which RREADY is high, proved unbounded (5 fails); 5 cover points reached |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
@@ -187,7 +187,8 @@ marked in the runners' known-issue lists.
 | B-slot count checked only in the proof | `agl_b_slots` checks in simulation that a slot is not handed out while open and that a B leaves only from an open slot, but the free-plus-taken count of its ring is checked only in the formal harness, not by a concurrent assertion in the module. |
 | mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
 | coverage | the `coverage` target does not exist yet. |
-| protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
+| protocol model gaps | no configuration checks a read together with a partial write and a fault, a phantom agent together with any fault, or two reads, so the AR hold after a containment clear and the two closed windows that the read gate keeps are not model-checked. |
+| `make model` times under load | at a load average of about 20 on 8 cores the retry configuration was stopped at 300 s twice while proving that the drained state stays reachable, and the fault configuration took 293 s. The retry configuration passed in 124 s at a load of about 10. On a busy machine both can reach the five-minute limit. |
 | snoop proofs bounded | one live grant per line is proved on a four-record snoop unit only to depth 16, and the snoop answer bound only to depth 13 on the decision stage alone (the two lookup cycles ahead of it have no stall and are not part of the proof). Unbounded runs with abc pdr did not finish in about 20 minutes (one grant per line) and 10 minutes (answer bound). |
 | head answered `CANCELLED` while merging | a strict head whose `GRANT_DATA` merge is still in progress (two cycles) is not eligible in the ordering engine, so a snoop in that window is answered `CANCELLED`. The head-protection assertion leaves that window out. |
 | grant carried by the snoop query | the ordering engine's own proof and unit bench tie the new query-grant input to zero, so only the snoop unit bench and the top-level tests drive it. |
