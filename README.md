@@ -74,6 +74,7 @@ Verilator 5.052, slang, Yosys and Python 3 with the packages in
 | `make model` | rumur on the protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs of a four-entry ordering engine (outside CI) |
 | `make mutants` | runs the mutant table (outside CI) |
+| `make regress` | `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` on seeds 1001 to 1050 on each of the small, small_no_merge and small_no_relaxed builds, 450 runs in 1 h 41 min with 3 workers: 392 pass and 58 fail, all of them `test_fault_mix`. 52 fail on the reopened window after a clear (known issues), 1 on the ordering-engine assertion `a_merge_done_expected` (small, seed 1015), and 5 on an AW count error of the test itself, fixed during the run (4 of them pass on a rerun, the fifth fails on the reopened window). `test_fault_mix` changed twice during the run (the AW count fix, then reset ahead of a pending clear), so its seeds did not all run the same revision |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 (outside CI) |
 | `make synth-reduced` | the same at reduced sizes (outside CI) |
 
@@ -121,5 +122,6 @@ marked in the runners' known-issue lists.
 | rare loss of head protection | when a plain `GRANT` and a `GRANT_DATA` arrive in the same cycle and a snoop meets the delayed `GRANT`, the snoop is answered `CANCELLED` even for the head. The protocol stays correct, at the cost of a re-request. |
 | reads across two windows | `test_read_waits_across_two_windows` and `test_read_waits_across_two_clears` (reduced and full size) fail on the single-window RTL. A read stamped in a cleared window that is still held at the gate when a second window opens, or after a second clear, is answered OKAY. |
 | failure right after a clear | when the first strict write after a clear fails (by `ERROR` or a timeout), the bridge reopens the cleared window instead of opening one at that write's number. CONTAIN_FIRST keeps the old first number, and a read stamped in the cleared window but accepted after the clear is answered SLVERR. `test_error_right_after_clear`, `test_timeout_right_after_clear`, `test_timeout_after_contain_clear` and `test_fault_mix` seed 51 fail on it, while `test_error_after_clear_and_write` (one good strict write between) passes. |
+| merge assertion in the fault mix | `test_fault_mix` seed 1015 on the small build stops on the ordering-engine assertion `a_merge_done_expected` about three cycles after a strict partial line gets its third `GRANT_DATA`, each earlier grant having been cancelled by a snoop while an older strict write waited. `test_partial_regranted_after_snoops` and `test_contain_meets_merge` do not reproduce it, so the case is not reduced yet. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear, and puts every injected fault on a line of its own, so a clear in the cycle of an AW, a fault on a contained line and a second window under waiting reads are left to the directed tests. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
