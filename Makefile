@@ -74,8 +74,10 @@ model:
 formal:
 	bash dv/formal/run_formal.sh $(CURDIR)/$(BUILD)/formal
 
+# The full size is mapped with the flow's area script, because its speed
+# script takes hours on the largest units of this machine's share
 synth:
-	bash syn/synth.sh
+	bash syn/synth.sh ABC_AREA=1
 
 # Reduced sizes, for a timing figure while the full size is too slow to map
 SYNTH_REDUCED := WR_TRACKERS 32 RD_TRACKERS 32 LINE_RECORDS 64 B_SLOTS 64 AR_QUEUE 32

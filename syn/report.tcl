@@ -87,12 +87,12 @@ foreach inst [$block getInsts] {
 # Output drivers
 # ============================================================================
 # Every output must leave a flop, so the cell driving each output bit is
-# looked up, through buffers, and listed when it is neither a register nor a
-# tie cell
+# looked up, through buffers and inverters (the platform's flops have only an
+# inverted output), and listed when it is neither a register nor a tie cell
 
 set gated_outputs {}
 foreach port [get_ports -quiet [all_outputs]] {
-  set net [get_nets -quiet -of_objects $port]
+  set net [get_nets -quiet [get_full_name $port]]
   set source ""
   for {set step 0} {$step < 8 && $net != ""} {incr step} {
     set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
@@ -109,7 +109,8 @@ foreach port [get_ports -quiet [all_outputs]] {
       set source register
       break
     }
-    if {![string match "BUF*" $ref] && ![string match "HB*" $ref]} {
+    if {![string match "BUF*" $ref] && ![string match "HB*" $ref] && \
+        ![string match "INV*" $ref]} {
       set source $ref
       break
     }
@@ -200,5 +201,7 @@ foreach group [concat $units top] {
 puts [format "%-16s %9d %12.1f %8d %6d %9d %10.1f  %s" design $total_cells $total_area \
   $total_flops $total_macros [llength $data_pins] [get_property $worst slack] \
   [get_full_name [get_property $worst endpoint]]]
-report_tns -digits 1
+set failing [find_timing_paths -path_delay max -corner WC -to $data_pins -slack_max 0 \
+  -group_path_count 1000000 -endpoint_path_count 1]
+puts "failing data endpoints [llength $failing]"
 puts "== end of report"

@@ -32,11 +32,12 @@ if ! awk -v units="$units" '
   /^== summary/ { in_summary = 1; next }
   /^== end of report/ { finished = 1 }
   /^gated outputs [0-9]+$/ { gated = 1 }
+  /^failing data endpoints [0-9]+$/ { failing = 1 }
   in_summary && $1 != "unit" && NF >= 7 { row[$1] = $0; cells[$1] = $2; ends[$1] = $6; slack[$1] = $7 }
   END {
     bad = !finished
-    if (!gated) {
-      print "synth: no output driver check" > "/dev/stderr"
+    if (!gated || !failing) {
+      print "synth: no output driver check or failing endpoint count" > "/dev/stderr"
       bad = 1
     }
     n = split(units " design", need, " ")
