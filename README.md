@@ -57,7 +57,7 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/formal/` | SymbiYosys proofs of the ordering engine and the snoop unit |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
 | `doc/` | specification and design review |
-| `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
+| `syn/` | OpenROAD flow configuration, constraints, pre-placement report and elaboration checks |
 | `sw/` | C register header |
 
 ## Building and testing
@@ -75,7 +75,7 @@ Verilator 5.052, slang, Yosys and Python 3 with the packages in
 | `make formal` | SymbiYosys proofs of a four-entry ordering engine, the index pool, the B-slot ring and a four-record snoop unit (outside CI) |
 | `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count (outside CI) |
 | `make mutants` | runs the mutant table (outside CI) |
-| `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full-size build on ASAP7, unit by unit, with cells, area, flops, output drivers and pre-placement slow-corner timing per unit (outside CI) |
 | `make synth-reduced` | the same at reduced sizes (outside CI) |
 
 ## Measured results
@@ -98,8 +98,24 @@ Other results are listed below.
 | `make formal` | ordering engine at four trackers: exactly-once in-order commit proved unbounded (abc pdr); a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
-| `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
-| `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
+| `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue, each unit mapped as its own module with the flow's speed script: 225,277 cells, 34,942 um2 including 19 macros, 31,632 flops. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock) is +678 ps, and no data endpoint fails. Every output is driven by a flop. The units are listed in the next table. Synthesis took 39 minutes with a peak of 0.74 GB on a shared 8-core machine |
+| `make synth` | full size, each unit mapped as its own module with the flow's area script: not finished within the session (see the known issues) |
+
+The per-unit figures of `make synth-reduced` are listed below. The top row
+holds the reset synchronizer and the glue outside the units.
+
+| Unit | Cells | Area (um2) | Flops | Macros | Worst setup slack |
+|---|---|---|---|---|---|
+| AXI front end (`u_front`) | 33,287 | 4,701 | 5,713 | 0 | +989 ps |
+| write ordering engine (`u_order`) | 24,300 | 3,230 | 3,609 | 0 | +678 ps |
+| snoop and hazard unit (`u_snoop`) | 77,225 | 9,643 | 8,226 | 0 | +1,393 ps |
+| read engine (`u_read`) | 48,101 | 6,345 | 7,641 | 0 | +939 ps |
+| fabric protocol engine (`u_fabric`) | 32,495 | 4,304 | 4,658 | 0 | +1,341 ps |
+| merge engine (`u_merge`) | 3,428 | 602 | 1,042 | 0 | +1,723 ps |
+| data buffers (`u_buffer`) | 23 | 5,337 | 0 | 19 | +1,733 ps |
+| control and status (`u_csr`) | 4,888 | 644 | 741 | 0 | +835 ps |
+| top | 1,530 | 136 | 2 | 0 | +2,475 ps |
+| design | 225,277 | 34,942 | 31,632 | 19 | +678 ps |
 
 ## Known issues
 
@@ -109,8 +125,8 @@ marked in the runners' known-issue lists.
 
 | Item | Reason |
 |---|---|
-| full-size timing not shown | `make synth` of the full-size build did not finish (ABC mapping of about 873,000 gates, stopped after over 85 minutes). Only the reduced-size figure above exists, before placement and with paths from the reset synchronizer left to placement. |
-| setup miss in the front end | at reduced size the path from the W skid buffer through WREADY and the W acceptance counter (`w_owed_q`) misses 2.604 ns by 838 ps before placement. The counter should take the AW beat count from a register and precompute both next values, so WREADY only selects between them; this is not done yet. |
+| full-size timing not shown | `make synth` maps each unit as its own module, but on a shared 8-core machine it has not yet finished. With the flow's speed script a first run spent over half an hour in ABC on its first four units and was stopped, so the full size now uses the area script. That run reached ABC after about 48 minutes and was mapping the line CAM, the 19th of 39 modules, after 65 minutes. Only the reduced-size figures above exist, and the wide reductions of the 128- and 256-entry units are untimed at full size. |
+| full-size mapping script | the full size is mapped with the flow's area script and the reduced size with its speed script, so the two sets of figures are not directly comparable. |
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone 98,300 cells in a generic mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
 | single-line mix with longer `COMP` latency | the B-slot budget case of the design review (single-line writes with a longer `COMP` latency) has no run yet. |
 | CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
