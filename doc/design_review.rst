@@ -80,8 +80,8 @@ No. Failing case                                                                
 
 Findings made during implementation, with their fixes, are listed below.
 
-=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ======================================================================================================================
 No. Failing case                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                     Covered by
-=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
-22  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires. medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts. test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth
-=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ======================================================================================================================
+22  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires. medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts. test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth-reduced
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ======================================================================================================================
