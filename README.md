@@ -99,7 +99,7 @@ Other results are listed below.
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
 | `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue, each unit mapped as its own module with the flow's speed script: 225,277 cells, 34,942 um2 including 19 macros, 31,632 flops. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock) is +678 ps, and no data endpoint fails. Every output is driven by a flop. The units are listed in the next table. Synthesis took 39 minutes with a peak of 0.74 GB on a shared 8-core machine |
-| `make synth` | full size, each unit mapped as its own module with the flow's area script: 908,449 cells, 117,171 um2 including 19 macros, 99,492 flops. Worst setup slack on flop D pins and macro inputs at the slow corner before placement is +749 ps (control unit error log), so no data endpoint fails. Reading took 3 minutes and mapping 78 minutes, with a peak of 2.5 GB, on a shared 8-core machine. The per-unit rows of the report had not finished when these figures were recorded |
+| `make synth` | full size, each unit mapped as its own module with the flow's area script: 908,449 cells, 117,171 um2 including 19 macros, 99,492 flops. Worst setup slack on flop D pins and macro inputs at the slow corner before placement is +749 ps, and no data endpoint fails. Every output is driven by a flop. Per unit: front end +975 ps, ordering engine +881 ps, snoop unit +1,069 ps, read engine +1,112 ps, fabric engine +1,317 ps, merge +1,771 ps, buffers +1,580 ps, control +749 ps. Reading took 3 minutes and mapping 78 minutes, with a peak of 2.5 GB, on a shared 8-core machine |
 
 The per-unit figures of `make synth-reduced` are listed below. The top row
 holds the reset synchronizer and the glue outside the units.
@@ -125,8 +125,7 @@ marked in the runners' known-issue lists.
 
 | Item | Reason |
 |---|---|
-| full-size per-unit timing not shown | `make synth` finishes at full size in about 81 minutes and gives a design-wide worst slack, but its per-unit rows and output driver check of about 908,000 cells had not finished when the figures were recorded. With the flow's speed script a first run spent over half an hour in ABC on its first four units and was stopped, so the full size uses the area script. |
-| full-size mapping script | the full size is mapped with the flow's area script and the reduced size with its speed script, so the two sets of figures are not directly comparable. |
+| full-size mapping script | with the flow's speed script a full-size run spent over half an hour in ABC on its first four units and was stopped, so `make synth` uses the area script while `make synth-reduced` keeps the speed script. |
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone 98,300 cells in a generic mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
 | single-line mix with longer `COMP` latency | the B-slot budget case of the design review (single-line writes with a longer `COMP` latency) has no run yet. |
 | CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
