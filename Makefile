@@ -88,8 +88,10 @@ age-area:
 	cd $(BUILD)/age && yosys -q -l yosys.log -p "read_slang -I $(AGL_ROOT)/rtl/include $(AGL_ROOT)/rtl/order/agl_age_matrix.sv --top agl_age_matrix -G ENTRIES=128; synth -top agl_age_matrix -flatten -noabc; tee -o stat.txt stat"
 	@sed -n '/cells$$/,/^$$/p' $(BUILD)/age/stat.txt
 
+# The full size is mapped with the flow's area script, because its speed
+# script spent over half an hour on the first four units alone
 synth:
-	bash syn/synth.sh
+	bash syn/synth.sh ABC_AREA=1
 
 # Reduced sizes, for a timing figure while the full size is too slow to map
 SYNTH_REDUCED := WR_TRACKERS 32 RD_TRACKERS 32 LINE_RECORDS 64 B_SLOTS 64 AR_QUEUE 32

@@ -57,8 +57,8 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/formal/` | SymbiYosys proofs of the ordering engine, the index pool, the B-slot ring, the snoop unit and the read reorder buffer |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
 | `doc/` | specification and design review |
-| `syn/` | OpenROAD flow configuration, constraints and elaboration checks, and in `syn/pnr/` the unit layout flow |
 | `dv/gls/` | netlist simulation: register-file model, sized shell around the netlist, reset testbench and runner |
+| `syn/` | OpenROAD flow configuration, constraints, pre-placement report and elaboration checks |
 | `sw/` | C register header |
 
 ## Building and testing
@@ -77,7 +77,7 @@ Verilator 5.052, slang, Yosys and Python 3 with the packages in
 | `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count (outside CI) |
 | `make mutants` | runs the mutant table (outside CI) |
 | `make regress` | `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` on seeds 1001 to 1050 on each of the small, small_no_merge and small_no_relaxed builds, 450 runs in 1 h 41 min with 3 workers: 392 pass and 58 fail, all of them `test_fault_mix`. 52 fail on the reopened window after a clear (known issues), 1 on the ordering-engine assertion `a_merge_done_expected` (small, seed 1015), and 5 on an AW count error of the test itself, fixed during the run (4 of them pass on a rerun, the fifth fails on the reopened window). `test_fault_mix` changed twice during the run (the AW count fix, then reset ahead of a pending clear), so its seeds did not all run the same revision |
-| `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full-size build on ASAP7, unit by unit, with cells, area, flops, output drivers and pre-placement slow-corner timing per unit (outside CI) |
 | `make synth-reduced` | the same at reduced sizes (outside CI) |
 | `make pnr` | layout of each unit at the layout sizes, checked for routing, DRC and slack at both corners (outside CI); `PNR_UNITS` picks units |
 | `make pnr-synth` | synthesis only of each unit at the layout sizes, for cell counts (outside CI) |
@@ -104,8 +104,24 @@ Other results are listed below.
 | `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached Snoop unit at four line records: no two records of one line requesting, retried, granted or committed without `COMP` at once, no counterexample to depth 16 (abc bmc3, bounded); 6 cover points reached. Snoop decision stage at four answer slots: every decided snoop answered within 9 cycles while RSP.S has a credit and the ordering engine retires a forced or busy tracker within 4 cycles, no counterexample to depth 13 (abc bmc3, bounded). Adding the two lookup cycles and the port registers, by reasoning and not by proof, gives at most 14 cycles from SNP to `SNP_RSP` for a snoop that finds a free slot Read reorder buffer with two ID lists, bursts of up to two lines and lines of up to two beats: at four trackers every delivered line was appended, has arrived, is delivered once and in the order of its ID list, proved unbounded (abc pdr, 115 s); at two trackers an arrived list head is delivered within 6 cycles in which RREADY is high, proved unbounded (5 fails); 5 cover points reached |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
-| `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
-| `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
+| `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue, each unit mapped as its own module with the flow's speed script: 225,277 cells, 34,942 um2 including 19 macros, 31,632 flops. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock) is +678 ps, and no data endpoint fails. Every output is driven by a flop. The units are listed in the next table. Synthesis took 39 minutes with a peak of 0.74 GB on a shared 8-core machine |
+| `make synth` | full size, each unit mapped as its own module with the flow's area script: 908,449 cells, 117,171 um2 including 19 macros, 99,492 flops. Worst setup slack on flop D pins and macro inputs at the slow corner before placement is +749 ps, and no data endpoint fails. Every output is driven by a flop. Per unit: front end +975 ps, ordering engine +881 ps, snoop unit +1,069 ps, read engine +1,112 ps, fabric engine +1,317 ps, merge +1,771 ps, buffers +1,580 ps, control +749 ps. Reading took 3 minutes and mapping 78 minutes, with a peak of 2.5 GB, on a shared 8-core machine |
+
+The per-unit figures of `make synth-reduced` are listed below. The top row
+holds the reset synchronizer and the glue outside the units.
+
+| Unit | Cells | Area (um2) | Flops | Macros | Worst setup slack |
+|---|---|---|---|---|---|
+| AXI front end (`u_front`) | 33,287 | 4,701 | 5,713 | 0 | +989 ps |
+| write ordering engine (`u_order`) | 24,300 | 3,230 | 3,609 | 0 | +678 ps |
+| snoop and hazard unit (`u_snoop`) | 77,225 | 9,643 | 8,226 | 0 | +1,393 ps |
+| read engine (`u_read`) | 48,101 | 6,345 | 7,641 | 0 | +939 ps |
+| fabric protocol engine (`u_fabric`) | 32,495 | 4,304 | 4,658 | 0 | +1,341 ps |
+| merge engine (`u_merge`) | 3,428 | 602 | 1,042 | 0 | +1,723 ps |
+| data buffers (`u_buffer`) | 23 | 5,337 | 0 | 19 | +1,733 ps |
+| control and status (`u_csr`) | 4,888 | 644 | 741 | 0 | +835 ps |
+| top | 1,530 | 136 | 2 | 0 | +2,475 ps |
+| design | 225,277 | 34,942 | 31,632 | 19 | +678 ps |
 
 ## Layout and netlist simulation
 
@@ -181,8 +197,7 @@ marked in the runners' known-issue lists.
 
 | Item | Reason |
 |---|---|
-| full-size timing not shown | `make synth` of the full-size build did not finish (ABC mapping of about 873,000 gates, stopped after over 85 minutes). Only the reduced-size figure above exists, before placement and with paths from the reset synchronizer left to placement. |
-| setup miss in the front end | at reduced size the path from the W skid buffer through WREADY and the W acceptance counter (`w_owed_q`) misses 2.604 ns by 838 ps before placement. The counter should take the AW beat count from a register and precompute both next values, so WREADY only selects between them; this is not done yet. |
+| full-size mapping script | with the flow's speed script a full-size run spent over half an hour in ABC on its first four units and was stopped, so `make synth` uses the area script while `make synth-reduced` keeps the speed script. |
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone 98,300 cells in a generic mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
 | CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
 | B-slot count checked only in the proof | `agl_b_slots` checks in simulation that a slot is not handed out while open and that a B leaves only from an open slot, but the free-plus-taken count of its ring is checked only in the formal harness, not by a concurrent assertion in the module. |
