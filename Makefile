@@ -12,6 +12,9 @@ TOP        := agl_iocb
 BUILD      := build
 PYTHON     ?= python3
 
+# Parallel test and compile jobs, one per core unless given
+JOBS       ?= $(shell nproc)
+
 # Shipped builds: default, without merge engine, without relaxed ordering
 BUILDS     := default no_merge no_relaxed
 PARAMS_default    :=
@@ -21,9 +24,9 @@ PARAMS_no_relaxed := RELAXED_EN=0
 vl_params   = $(foreach p,$(PARAMS_$(1)),-G$(p))
 sl_params   = $(foreach p,$(PARAMS_$(1)),-G $(p))
 
-.PHONY: all lint elab test model formal synth synth-reduced mutants clean
+.PHONY: all lint elab test coverage model formal synth synth-reduced mutants clean
 
-all: lint elab test
+all: lint elab test coverage formal mutants
 
 # ============================================================================
 # Lint
@@ -61,8 +64,24 @@ elab-%:
 # Tests
 # ============================================================================
 
+# Every build carries line and cover-point coverage, so the test run also
+# writes the data that the coverage target merges. The builds are compiled
+# first, in parallel, so that no two test workers wait on one build.
+COV_RUNS := $(BUILD)/dv/*-cov/runs $(BUILD)/unit/*-cov/runs
+
 test:
-	$(PYTHON) -m pytest -q dv
+	rm -rf $(COV_RUNS) $(BUILD)/dv/perf $(BUILD)/coverage
+	AGL_COVERAGE=1 $(PYTHON) dv/build_all.py --jobs $(JOBS)
+	@AGL_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadgroup dv; \
+	  status=$$?; cat $(BUILD)/dv/perf/*.txt 2>/dev/null; exit $$status
+
+# ============================================================================
+# Coverage
+# ============================================================================
+# Merges the data of the last test run; run alone, it runs the tests first
+
+coverage: test
+	$(PYTHON) dv/coverage/report.py $(BUILD)/coverage $(COV_RUNS)
 
 # ============================================================================
 # Protocol models, proofs, synthesis
@@ -71,8 +90,14 @@ test:
 model:
 	bash dv/protocol/run_models.sh $(BUILD)/model
 
+# Every task must end PASS, so an undecided or timed-out proof fails
 formal:
+	rm -rf $(BUILD)/formal
 	bash dv/formal/run_formal.sh $(CURDIR)/$(BUILD)/formal
+	@set -e; found=0; for status in $$(find $(BUILD)/formal -mindepth 2 -maxdepth 2 -name status | sort); do \
+	  found=1; echo "$$(dirname $$status): $$(cat $$status)"; \
+	  grep -q "^PASS" $$status || { echo "formal: $$(dirname $$status) did not pass"; exit 1; }; \
+	done; [ $$found = 1 ] || { echo "formal: no proof status found"; exit 1; }
 
 synth:
 	bash syn/synth.sh
@@ -89,7 +114,8 @@ clean:
 # ============================================================================
 # Mutants
 # ============================================================================
-# The table is drawn once by dv/mutants/draw.py; this runs its rows
+# The table is drawn once by dv/mutants/draw.py; this runs every row against
+# its catching test at reduced sizes and fails on any unwaived survivor
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs 3
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)

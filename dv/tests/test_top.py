@@ -2,6 +2,7 @@
 # test_top.py : pytest runner for the top-level cocotb tests
 # ============================================================================
 
+import fcntl
 import functools
 import json
 import os
@@ -22,8 +23,13 @@ BUILD_DIR = ROOT / "build" / "dv"
 # RTL may be taken from another tree (a snapshot of a commit, for example)
 RTL_ROOT = Path(os.environ.get("AGL_RTL_ROOT", ROOT))
 
-# The machine is shared, so builds stay at two jobs
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+# Compile jobs per build, two unless the caller has room for more
+BUILD_JOBS = int(os.environ.get("AGL_BUILD_JOBS", "2"))
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+# Line and cover-point coverage, written per run beside its log
+COVERAGE = os.environ.get("AGL_COVERAGE", "0") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 # ============================================================================
 # Builds
@@ -119,21 +125,41 @@ def file_list(path):
     return files
 
 
+def build_dir(name):
+    return BUILD_DIR / (f"{name}-cov" if COVERAGE else name)
+
+
+class BuildLock:
+    """Holds one build folder while it is checked and built.
+
+    pytest-xdist workers and parallel make jobs share builds, and a Verilator
+    build must never be written by two processes at once.
+    """
+
+    def __init__(self, folder):
+        self.path = folder.parent / f"{folder.name}.lock"
+
+    def __enter__(self):
+        self.path.parent.mkdir(parents=True, exist_ok=True)
+        self.handle = self.path.open("w")
+        fcntl.flock(self.handle, fcntl.LOCK_EX)
+        return self
+
+    def __exit__(self, *exc):
+        fcntl.flock(self.handle, fcntl.LOCK_UN)
+        self.handle.close()
+
+
 @functools.lru_cache(maxsize=None)
 def build(name):
     os.environ["AGL_ROOT"] = str(RTL_ROOT)
     runner = get_runner("verilator")
     sources = file_list(RTL_ROOT / "rtl" / "agl_iocb.f") + [TB_DIR / "agl_iocb_tb.sv"]
-    binary = BUILD_DIR / name / "agl_iocb_tb"
-    stamp = BUILD_DIR / name / "sources.txt"
+    folder = build_dir(name)
+    binary = folder / "agl_iocb_tb"
+    stamp = folder / "sources.txt"
     listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources)
-    listing += f"\nwaves {os.environ.get('WAVES', '0')}\n"
-    if binary.exists() and stamp.exists() and stamp.read_text() == listing:
-        # runner.test() needs the source lists that runner.build() would have set
-        runner._set_verilog_sources([TB_DIR / "agl_iocb_tb.sv"])
-        runner._set_vhdl_sources([])
-        runner._set_sources([])
-        return runner
+    listing += f"\nwaves {os.environ.get('WAVES', '0')}\ncoverage {int(COVERAGE)}\n"
     build_args = [
         "--assert",
         "--x-initial", "unique",
@@ -141,19 +167,34 @@ def build(name):
         "-Wno-fatal",
         "-f", str(RTL_ROOT / "rtl" / "agl_iocb.f"),
     ]
+    if COVERAGE:
+        build_args += COVERAGE_ARGS
     if os.environ.get("WAVES") == "1":
         build_args += ["--trace-depth", "1"]
-    runner.build(
-        sources=[TB_DIR / "agl_iocb_tb.sv"],
-        hdl_toplevel="agl_iocb_tb",
-        build_args=build_args,
-        parameters=BUILDS[name],
-        build_dir=BUILD_DIR / name,
-        timescale=("1ns", "1ps"),
-        log_file=BUILD_DIR / f"{name}.build.log",
-    )
-    stamp.write_text(listing)
+    with BuildLock(folder):
+        if binary.exists() and stamp.exists() and stamp.read_text() == listing:
+            # runner.test() needs the source lists that runner.build() would have set
+            runner._set_verilog_sources([TB_DIR / "agl_iocb_tb.sv"])
+            runner._set_vhdl_sources([])
+            runner._set_sources([])
+            return runner
+        if stamp.exists():
+            stamp.unlink()
+        runner.build(
+            sources=[TB_DIR / "agl_iocb_tb.sv"],
+            hdl_toplevel="agl_iocb_tb",
+            build_args=build_args,
+            parameters=BUILDS[name],
+            build_dir=folder,
+            timescale=("1ns", "1ps"),
+            log_file=folder.parent / f"{folder.name}.build.log",
+        )
+        stamp.write_text(listing)
     return runner
+
+
+def needed_builds():
+    return sorted({case[2] for case in CASES})
 
 
 def run(module, testcase, build_name, seed):
@@ -165,10 +206,16 @@ def run(module, testcase, build_name, seed):
 
     # The simulator inherits this process's copy, which another runner may have set
     os.environ["AGL_BUILD_PARAMS"] = json.dumps(params)
-    test_dir = BUILD_DIR / build_name / "runs" / f"{testcase}_{seed}"
+    folder = build_dir(build_name)
+    test_dir = folder / "runs" / f"{testcase}_{seed}"
     results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+    coverage = test_dir / "coverage.dat"
+    for stale in (results, coverage):
+        if stale.exists():
+            stale.unlink()
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        plusargs.append(f"+verilator+coverage+file+{coverage}")
     try:
         runner.test(
             test_module=module,
@@ -176,7 +223,7 @@ def run(module, testcase, build_name, seed):
             hdl_toplevel_lang="verilog",
             testcase=testcase,
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             extra_env={
                 "AGL_MERGE_EN": str(params["MERGE_EN"]),
                 "AGL_RELAXED_EN": str(params["RELAXED_EN"]),
@@ -184,7 +231,7 @@ def run(module, testcase, build_name, seed):
                 "AGL_TRACE": os.environ.get("AGL_TRACE", "0"),
                 "AGL_BUILD_PARAMS": json.dumps(params),
             },
-            build_dir=BUILD_DIR / build_name,
+            build_dir=folder,
             test_dir=test_dir,
             results_xml=str(results),
             log_file=test_dir / "sim.log",

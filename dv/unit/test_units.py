@@ -16,12 +16,11 @@ UNIT_DIR = Path(__file__).resolve().parent
 ROOT = Path(os.environ.get("AGL_ROOT") or UNIT_DIR.parents[1]).resolve()
 BUILD_DIR = ROOT / "build" / "unit"
 
-# The machine is shared, so builds stay at two jobs
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
-
-# The result parser is shared with the top-level runner
+# The result parser, build lock and coverage switch are shared with the top-level runner
 sys.path.insert(0, str(UNIT_DIR.parent / "tests"))
-from test_top import failure  # noqa: E402
+from test_top import BUILD_JOBS, COVERAGE, COVERAGE_ARGS, BuildLock, failure  # noqa: E402
+
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 # ============================================================================
 # Builds
@@ -162,38 +161,54 @@ def unit_sources(name):
     return includes, sources
 
 
+def build_dir(name):
+    return BUILD_DIR / (f"{name}-cov" if COVERAGE else name)
+
+
 @functools.lru_cache(maxsize=None)
 def build(name):
     os.environ["AGL_ROOT"] = str(ROOT)
     config = BUILDS[name]
     runner = get_runner("verilator")
     includes, sources = unit_sources(name)
-    build_dir = BUILD_DIR / name
-    binary = build_dir / config["top"]
-    stamp = build_dir / "sources.txt"
+    folder = build_dir(name)
+    binary = folder / config["top"]
+    stamp = folder / "sources.txt"
     headers = [path for folder in includes for path in sorted(folder.glob("*.svh"))]
     listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources + headers)
-    listing += f"\n{sorted(config['parameters'].items())}\n"
-    if binary.exists() and stamp.exists() and stamp.read_text() == listing:
-        return runner
+    listing += f"\n{sorted(config['parameters'].items())}\ncoverage {int(COVERAGE)}\n"
+
     # A unit may use a helper module listed in another unit's file list, so
     # every RTL folder is a library path and only what is used gets compiled
     library = [arg for folder in sorted((ROOT / "rtl").iterdir()) if folder.is_dir()
                for arg in ("-y", str(folder))]
-    runner.build(
-        sources=sources,
-        includes=includes,
-        hdl_toplevel=config["top"],
-        # Simulations are short, so the C++ is compiled without optimisation to save build time
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal",
-                    "-CFLAGS", "-O0"] + library,
-        parameters=config["parameters"],
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-        log_file=BUILD_DIR / f"{name}.build.log",
-    )
-    stamp.write_text(listing)
+
+    # Simulations are short, so the C++ is compiled without optimisation to save build time
+    build_args = ["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal",
+                  "-CFLAGS", "-O0"] + library
+    if COVERAGE:
+        build_args += COVERAGE_ARGS
+    with BuildLock(folder):
+        if binary.exists() and stamp.exists() and stamp.read_text() == listing:
+            return runner
+        if stamp.exists():
+            stamp.unlink()
+        runner.build(
+            sources=sources,
+            includes=includes,
+            hdl_toplevel=config["top"],
+            build_args=build_args,
+            parameters=config["parameters"],
+            build_dir=folder,
+            timescale=("1ns", "1ps"),
+            log_file=folder.parent / f"{folder.name}.build.log",
+        )
+        stamp.write_text(listing)
     return runner
+
+
+def needed_builds():
+    return sorted({case[2] for case in CASES})
 
 
 @functools.lru_cache(maxsize=None)
@@ -209,10 +224,16 @@ def run(module, build_name, seed):
         figure = BUILD_DIR / "figures" / build_name / f"{name}.txt"
         if figure.exists():
             figure.unlink()
-    test_dir = BUILD_DIR / build_name / "runs" / f"{module}_{seed}"
+    folder = build_dir(build_name)
+    test_dir = folder / "runs" / f"{module}_{seed}"
     results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+    coverage = test_dir / "coverage.dat"
+    for stale in (results, coverage):
+        if stale.exists():
+            stale.unlink()
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        plusargs.append(f"+verilator+coverage+file+{coverage}")
     extra_env = {f"AGL_{key}": str(value) for key, value in config["parameters"].items()}
     extra_env["AGL_FIGURES_DIR"] = str(BUILD_DIR / "figures" / build_name)
     try:
@@ -222,9 +243,9 @@ def run(module, build_name, seed):
             hdl_toplevel_lang="verilog",
             testcase=names,
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             extra_env=extra_env,
-            build_dir=BUILD_DIR / build_name,
+            build_dir=folder,
             test_dir=test_dir,
             results_xml=str(results),
             log_file=test_dir / "sim.log",
@@ -240,7 +261,12 @@ def case_id(case):
     return f"{build_name}-{name}-{seed}"
 
 
-@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
+# One simulation runs every test of a module, so its cases stay on one xdist worker
+PARAMS = [pytest.param(case, id=case_id(case), marks=pytest.mark.xdist_group(f"{case[0]}-{case[2]}-{case[3]}"))
+          for case in CASES]
+
+
+@pytest.mark.parametrize("case", PARAMS)
 def test_unit(case):
     module, name, build_name, seed = case
     results = run(module, build_name, seed)
