@@ -128,7 +128,7 @@ def table_row(ident, unit, kind, rows, key):
     text = next(t for f, n, _, t in rows if f == file and n == int(number))
     name, new = fault(text)
     return "\t".join([f"M{ident:02d}", unit, kind, file, number, name,
-                      text.strip(), new.strip(), "", "not run"])
+                      text.strip(), new.strip(), "", "not run", ""])
 
 
 def append(unit, kind):
@@ -151,7 +151,7 @@ def main():
         sys.exit(f"{TABLE.relative_to(ROOT)} exists; later draws only append rows (--append UNIT CLASS)")
     out = ["# Deliberate test bugs. Each row is applied only to a copy of the RTL "
            "under build/mutants, never to the product.",
-           "id\tunit\tclass\tfile\tline\toperator\told\tnew\tcatching_test\tresult"]
+           "id\tunit\tclass\tfile\tline\toperator\told\tnew\tcatching_test\tresult\twaiver"]
     ident = 0
     for unit, (control, data) in QUOTA.items():
         rows = candidates(unit)

@@ -1,32 +1,39 @@
 #!/usr/bin/env python3
 # ============================================================================
-# run.py : apply each drawn mutant to a copy and run its tests
+# run.py : apply each drawn mutant to a copy and run its catching test
 # ============================================================================
-"""Runs the rows of mutants.tsv.
-
-Each mutant is applied to a copy of rtl/, dv/ and sw/ under build/mutants/,
-then the unit's tests run there in order until one fails. A failing test,
-including a cycle-watchdog failure, kills the mutant. A copy that does not
-build leaves the table, as does a row whose line is gone.
-"""
 
 import argparse
 import concurrent.futures
+import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
+RESULTS = WORK / "results.tsv"
 
 # One revision for the baseline and every mutant of a run
 REVISION = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
                           text=True, check=True).stdout.strip()
 
+ROWS_REQUIRED = 30
+WAIVERS_ALLOWED = 2
+
+# Wall-clock limit of one test run; reaching it is no kill
+RUN_LIMIT_S = 1200
+
+# Compile jobs per mutant build
+BUILD_JOBS = 2
+
 # ============================================================================
-# Tests per unit, cheapest first
+# Tests per unit, cheapest first, for rows without a catching test yet
 # ============================================================================
 
 TOP_SMALL = "dv/tests/test_top.py -k 'small-4 or random_mixed-small-12'"
@@ -43,34 +50,39 @@ UNIT_TESTS = {
     "csr":    [CONTROL],
 }
 
+# A run is a kill only when a check fails: a reference or testbench check, an
+# RTL assertion, or the cycle watchdog. A crash, a testbench error or a
+# time-out is not.
+CHECK_FAILURES = re.compile(r"\b(AssertionError|CheckFailure|HomeError)\b|watchdog|Assertion failed|"
+                            r"%Error: \S+\.sv:\d+: \S+: \w+")
+TOP_ID = re.compile(r"test_(top|control)\[.*-(small[a-z_]*|default)-\d+\]")
+UNIT_ID = re.compile(r"test_unit\[([a-z_]+)-")
+
+
+# ============================================================================
+# Table
+# ============================================================================
 
 def read_table():
     lines = TABLE.read_text().splitlines()
     notes = [line for line in lines if line.startswith("#")]
     lines = [line for line in lines if not line.startswith("#")]
     header = lines[0].split("\t")
-    return notes, header, [dict(zip(header, line.split("\t"))) for line in lines[1:]]
+    rows = []
+    for line in lines[1:]:
+        values = line.split("\t")
+        rows.append(dict(zip(header, values + [""] * (len(header) - len(values)))))
+    return notes, header, rows
 
 
-def write_table(notes, header, rows):
+def write_table(path, notes, header, rows):
     out = notes + ["\t".join(header)] + ["\t".join(row[key] for key in header) for row in rows]
-    TABLE.write_text("\n".join(out) + "\n")
+    path.write_text("\n".join(out) + "\n")
 
 
-def apply(row, copy):
-    path = copy / row["file"]
-    text = path.read_text().splitlines()
-    number = int(row["line"]) - 1
-    # The line may have moved since the draw; look nearby for its text
-    for offset in sorted(range(-200, 201), key=abs):
-        index = number + offset
-        if 0 <= index < len(text) and text[index].strip() == row["old"]:
-            indent = text[index][:len(text[index]) - len(text[index].lstrip())]
-            text[index] = indent + row["new"]
-            path.write_text("\n".join(text) + "\n")
-            return True
-    return False
-
+# ============================================================================
+# Copies
+# ============================================================================
 
 def fresh_copy(name):
     copy = WORK / name
@@ -83,64 +95,213 @@ def fresh_copy(name):
     return copy
 
 
+def apply(row, copy):
+    """Replace the row's line; a line that moved is followed by its exact text."""
+    path = copy / row["file"]
+    if not path.exists():
+        return False
+    text = path.read_text().splitlines()
+    number = int(row["line"]) - 1
+    places = [index for index, line in enumerate(text) if line.strip() == row["old"]]
+    if not places:
+        return False
+    index = min(places, key=lambda place: abs(place - number))
+    indent = text[index][:len(text[index]) - len(text[index].lstrip())]
+    text[index] = indent + row["new"]
+    path.write_text("\n".join(text) + "\n")
+    return True
+
+
 def environment(copy):
-    return {"AGL_ROOT": str(copy),
-            "PATH": str(Path(sys.executable).parent) + ":/usr/local/bin:/usr/bin:/bin"}
+    env = {key: value for key, value in os.environ.items() if not key.startswith(("AGL_", "PYTEST"))}
+    env.update({"AGL_ROOT": str(copy), "AGL_CXX_OPT": "-O0", "AGL_BUILD_JOBS": str(BUILD_JOBS),
+                "TMPDIR": os.environ.get("TMPDIR", "/tmp")})
+    return env
 
 
-def baseline(selections):
-    """Every selection must pass on the unmutated tree, or no kill means anything."""
-    copy = fresh_copy("baseline")
-    for selection in selections:
-        result = subprocess.run(f"{sys.executable} -m pytest -q {selection}", shell=True,
-                                cwd=copy, env=environment(copy), capture_output=True, text=True)
-        (copy / "baseline.log").open("a").write(result.stdout + result.stderr)
-        print(f"baseline {selection}: {'pass' if result.returncode == 0 else 'FAIL'}", flush=True)
-        if result.returncode != 0:
-            sys.exit(f"baseline fails for {selection}, see {copy / 'baseline.log'}")
+def command(copy, args, log, limit=None):
+    """Run a command in a copy; returns its exit code, or None at the time limit."""
+    with log.open("a") as handle:
+        handle.write(f"\n$ {' '.join(args)}\n")
+        handle.flush()
+        process = subprocess.Popen(args, cwd=copy, env=environment(copy), stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+# ============================================================================
+# One test run
+# ============================================================================
+
+def builds_of(test):
+    """Builds that a test id or selection needs, as build_all.py names them."""
+    top = TOP_ID.search(test)
+    if top:
+        return [f"top:{top.group(2)}"]
+    unit = UNIT_ID.search(test)
+    if unit:
+        return [f"unit:{unit.group(1)}"]
+    if "test_units.py" in test:
+        # The order selection also picks the order build without merge
+        name = test.split(" -k ", 1)[1].strip(" '")
+        return ["unit:order", "unit:order_nomerge"] if name == "order" else [f"unit:{name}"]
+    return ["top:small"]
+
+
+def selection_args(test):
+    """pytest arguments for a test id or a 'file -k expression' selection."""
+    if " -k " not in test:
+        return [test]
+    path, expression = test.split(" -k ", 1)
+    return [path, "-k", expression.strip("'")]
+
+
+def shrink(copy):
+    """Drop the compiled objects of a finished copy, keeping its logs."""
+    for pattern in ("*.o", "*.a", "*.cpp", "*.h", "*.d", "agl_*_tb", "agl_*_unit"):
+        for path in (copy / "build").rglob(pattern):
+            if path.is_file():
+                path.unlink()
+
+
+def verdict(copy, report):
+    """Classify a failing pytest run from its report and the simulation logs."""
+    if not report.exists():
+        return "crashed", ""
+    tree = ElementTree.parse(report)
+    for case in tree.iter("testcase"):
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        if problem is None:
+            continue
+        test = f"{case.get('file') or ''}::{case.get('name')}"
+        message = (problem.get("message") or "") + (problem.text or "")
+        logs = re.findall(r"see (\S+sim\.log)", message)
+        text = message + "".join(Path(log).read_text(errors="replace") for log in logs if Path(log).exists())
+        if CHECK_FAILURES.search(text):
+            return "killed", test
+        return "crashed", test
+    return "crashed", ""
+
+
+def run_test(row, copy, test, log):
+    """'killed', 'passed', 'does not build', 'timed out' or 'crashed', and the failing test."""
+    builds = builds_of(test)
+    code = command(copy, [sys.executable, "dv/build_all.py", "--jobs", str(BUILD_JOBS)] + builds, log)
+    if code != 0:
+        return "does not build", ""
+    report = copy / "build" / "mutant_report.xml"
+    if report.exists():
+        report.unlink()
+    code = command(copy, [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+                          f"--junitxml={report}", "-o", "junit_family=xunit1"] + selection_args(test),
+                   log, limit=RUN_LIMIT_S)
+    if code is None:
+        return "timed out", ""
+    if code == 0:
+        return "passed", ""
+    if code == 5:
+        return "crashed", "no test selected"
+    return verdict(copy, report)
 
 
 def run_one(row):
     copy = fresh_copy(row["id"])
+    log = copy / "mutant.log"
     if not apply(row, copy):
         return row["id"], "line gone", ""
-    env = environment(copy)
-    lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/agl_iocb.f", "--top-module", "agl_iocb"],
-        cwd=copy, env=env, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row["id"], "build error", ""
-    for selection in UNIT_TESTS[row["unit"]]:
-        command = f"{sys.executable} -m pytest -q -x {selection}"
-        result = subprocess.run(command, shell=True, cwd=copy, env=env,
-                                capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        (copy / "mutant.log").open("a").write(log)
-        if result.returncode != 0:
-            failed = [line for line in log.splitlines() if line.startswith("FAILED")]
-            name = failed[0].split(" ")[1] if failed else selection
-            return row["id"], "killed", name
-    return row["id"], "survived", ""
+    lint = command(copy, ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/agl_iocb.f",
+                          "--top-module", "agl_iocb"], log)
+    if lint != 0:
+        return row["id"], "does not build", ""
+    tests = [row["catching_test"]] if row["catching_test"] else UNIT_TESTS[row["unit"]]
+    outcome = (row["id"], "survived", "")
+    for test in tests:
+        result, name = run_test(row, copy, test, log)
+        if result != "passed":
+            outcome = (row["id"], result, name or test)
+            break
+    shrink(copy)
+    return outcome
 
+
+def baseline(tests, jobs):
+    """Every test used must pass on the unmutated tree, or no kill means anything."""
+    copy = fresh_copy("baseline")
+    log = copy / "baseline.log"
+    builds = sorted({build for test in tests for build in builds_of(test)})
+    if command(copy, [sys.executable, "dv/build_all.py", "--jobs", str(jobs)] + builds, log) != 0:
+        sys.exit(f"mutants: the unmutated tree does not build, see {log}")
+    ids = [test for test in tests if " -k " not in test]
+    runs = [["-n", str(jobs), "--dist", "loadgroup"] + ids] if ids else []
+    runs += [selection_args(test) for test in tests if " -k " in test]
+    for args in runs:
+        code = command(copy, [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider"] + args,
+                       log, limit=RUN_LIMIT_S)
+        if code != 0:
+            sys.exit(f"mutants: a test fails on the unmutated tree, see {log}")
+    print(f"baseline: {len(tests)} tests pass on the unmutated tree", flush=True)
+
+
+# ============================================================================
+# Main
+# ============================================================================
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--update", action="store_true", help="write the results into the table")
+    parser.add_argument("--search", action="store_true", help="ignore catching tests and search again")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     notes, header, rows = read_table()
     chosen = [row for row in rows if not args.ids or row["id"] in args.ids]
-    baseline(sorted({selection for row in chosen for selection in UNIT_TESTS[row["unit"]]}))
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+    if args.search:
+        for row in chosen:
+            row["catching_test"] = ""
+    tests = sorted({test for row in chosen
+                    for test in ([row["catching_test"]] if row["catching_test"] else UNIT_TESTS[row["unit"]])})
+    WORK.mkdir(parents=True, exist_ok=True)
+    baseline(tests, args.jobs)
+
+    workers = max(1, args.jobs // BUILD_JOBS)
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         for ident, result, test in pool.map(run_one, chosen):
-            for row in rows:
-                if row["id"] == ident:
-                    row["result"] = result
-                    row["catching_test"] = test
+            row = next(row for row in rows if row["id"] == ident)
+            row["result"] = result
+            if result == "killed":
+                row["catching_test"] = test
             print(f"{ident}: {result} {test}", flush=True)
-    write_table(notes, header, rows)
-    survivors = [row["id"] for row in rows if row["result"] == "survived"]
-    print(f"{len(survivors)} survivors: {' '.join(survivors)}")
+    write_table(RESULTS, notes, header, rows)
+    if args.update:
+        write_table(TABLE, notes, header, rows)
+
+    # The table's rules
+    problems = []
+    for row in chosen:
+        if row["result"] in ("does not build", "line gone"):
+            problems.append(f"{row['id']} {row['result']}: it leaves the table and draw.py draws a replacement")
+        elif row["result"] == "survived" and not row["waiver"]:
+            problems.append(f"{row['id']} survived without a waiver")
+        elif row["result"] in ("timed out", "crashed"):
+            problems.append(f"{row['id']} {row['result']}, which is no kill")
+    if not args.ids:
+        if len(rows) != ROWS_REQUIRED:
+            problems.append(f"the table has {len(rows)} rows, not {ROWS_REQUIRED}")
+        waived = [row["id"] for row in rows if row["waiver"]]
+        if len(waived) > WAIVERS_ALLOWED:
+            problems.append(f"{len(waived)} waivers, more than {WAIVERS_ALLOWED}")
+    killed = sum(row["result"] == "killed" for row in chosen)
+    print(f"mutants: {killed} of {len(chosen)} killed, results in {RESULTS.relative_to(ROOT)}")
+    for problem in problems:
+        print(f"mutants: {problem}")
+    sys.exit(1 if problems else 0)
 
 
 if __name__ == "__main__":

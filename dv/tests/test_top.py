@@ -31,6 +31,9 @@ cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 COVERAGE = os.environ.get("AGL_COVERAGE", "0") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
+# C++ optimisation; the mutant runner compiles at -O0 because its runs are short
+CXX_OPT = os.environ.get("AGL_CXX_OPT", "")
+
 # ============================================================================
 # Builds
 # ============================================================================
@@ -159,7 +162,7 @@ def build(name):
     binary = folder / "agl_iocb_tb"
     stamp = folder / "sources.txt"
     listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources)
-    listing += f"\nwaves {os.environ.get('WAVES', '0')}\ncoverage {int(COVERAGE)}\n"
+    listing += f"\nwaves {os.environ.get('WAVES', '0')}\ncoverage {int(COVERAGE)}\ncxx {CXX_OPT}\n"
     build_args = [
         "--assert",
         "--x-initial", "unique",
@@ -169,6 +172,8 @@ def build(name):
     ]
     if COVERAGE:
         build_args += COVERAGE_ARGS
+    if CXX_OPT:
+        build_args += ["-CFLAGS", CXX_OPT]
     if os.environ.get("WAVES") == "1":
         build_args += ["--trace-depth", "1"]
     with BuildLock(folder):
