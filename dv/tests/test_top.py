@@ -19,6 +19,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TB_DIR = ROOT / "dv" / "tb"
 TEST_DIR = ROOT / "dv" / "tests"
 BUILD_DIR = ROOT / "build" / "dv"
+COVER_BIND = ROOT / "dv" / "coverage" / "agl_iocb_cover.sv"
 
 # RTL may be taken from another tree (a snapshot of a commit, for example)
 RTL_ROOT = Path(os.environ.get("AGL_RTL_ROOT", ROOT))
@@ -47,6 +48,17 @@ BUILDS = {
     "small_no_merge":   {**SMALL, "MERGE_EN": 0, "RELAXED_EN": 1},
     "small_no_relaxed": {**SMALL, "MERGE_EN": 1, "RELAXED_EN": 0},
 }
+
+# Every directed test runs at reduced sizes. These also run at full size, as
+# a sweep of sizes, bursts, backpressure and snoops over the full index widths.
+FULL_SIZE_DIRECTED = (
+    "test_axsize_sweep",
+    "test_bursts_4k",
+    "test_same_line_chain",
+    "test_response_order_with_backpressure",
+    "test_snoop_same_cycle_as_grant",
+    "test_read_behind_strict_under_snoops",
+)
 
 # ============================================================================
 # Tests
@@ -81,7 +93,7 @@ DIRECTED = [
 ]
 
 CASES = (
-    [("tb_directed", name, "default", 1) for name in DIRECTED]
+    [("tb_directed", name, "default", 1) for name in DIRECTED if name in FULL_SIZE_DIRECTED]
     + [("tb_directed", name, "small", 4) for name in DIRECTED]
     + [("tb_directed", name, "small_no_merge", 2) for name in
        ("test_strobe_patterns", "test_axsize_sweep", "test_same_line_chain", "test_read_behind_strict_write",
@@ -157,7 +169,8 @@ class BuildLock:
 def build(name):
     os.environ["AGL_ROOT"] = str(RTL_ROOT)
     runner = get_runner("verilator")
-    sources = file_list(RTL_ROOT / "rtl" / "agl_iocb.f") + [TB_DIR / "agl_iocb_tb.sv"]
+    testbench = [TB_DIR / "agl_iocb_tb.sv"] + ([COVER_BIND] if COVERAGE else [])
+    sources = file_list(RTL_ROOT / "rtl" / "agl_iocb.f") + testbench
     folder = build_dir(name)
     binary = folder / "agl_iocb_tb"
     stamp = folder / "sources.txt"
@@ -179,14 +192,14 @@ def build(name):
     with BuildLock(folder):
         if binary.exists() and stamp.exists() and stamp.read_text() == listing:
             # runner.test() needs the source lists that runner.build() would have set
-            runner._set_verilog_sources([TB_DIR / "agl_iocb_tb.sv"])
+            runner._set_verilog_sources(testbench)
             runner._set_vhdl_sources([])
             runner._set_sources([])
             return runner
         if stamp.exists():
             stamp.unlink()
         runner.build(
-            sources=[TB_DIR / "agl_iocb_tb.sv"],
+            sources=testbench,
             hdl_toplevel="agl_iocb_tb",
             build_args=build_args,
             parameters=BUILDS[name],

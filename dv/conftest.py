@@ -1,0 +1,17 @@
+# ============================================================================
+# conftest.py : test order for parallel runs
+# ============================================================================
+
+# Long runs start first, so that no worker is left with one at the end
+LONG_FIRST = ("throughput", "-default-", "random", "test_units.py")
+
+
+def rank(item):
+    for position, word in enumerate(LONG_FIRST):
+        if word in item.nodeid:
+            return position
+    return len(LONG_FIRST)
+
+
+def pytest_collection_modifyitems(items):
+    items.sort(key=rank)
