@@ -150,10 +150,10 @@ module agl_iocb_cover
     end
   end
 
-  // Sampled without reset, so that a reset can be seen to meet traffic. It
-  // starts clear, so that the reset at time zero never counts.
+  // Work in flight outside reset, held without reset so that the next reset
+  // edge can see it. It starts clear, so that the reset at time zero never counts.
   always_ff @(posedge clk_i) begin
-    busy_q <= !(front_idle && order_idle && records_idle && read_idle);
+    busy_q <= rst_ni && !(front_idle && order_idle && records_idle && read_idle);
   end
 
   // ==========================================================================
