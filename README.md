@@ -56,26 +56,42 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/protocol/` | Murphi models of the fabric protocol and of the hazard pipeline |
 | `dv/formal/` | SymbiYosys proofs of the ordering engine |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
+| `dv/coverage/` | coverage report, exclusions with their reasons, test plan cover points and their bind module |
 | `doc/` | specification and design review |
 | `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
 | `sw/` | C register header |
 
 ## Building and testing
 
-The test command is `make lint elab test`, which CI runs through `.ci/run`.
-Verilator 5.052, slang, Yosys and Python 3 with the packages in
-`dv/requirements.txt` are needed.
+The test command is the two lines below, which CI runs through `.ci/run`.
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the default, no-merge and no-relaxed builds; waivers in `rtl/agl_iocb.vlt` |
-| `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets |
-| `make test` | unit and top-level tests, directed and random on fixed seeds, and the performance targets |
-| `make model` | rumur on the protocol models (outside CI) |
-| `make formal` | SymbiYosys proofs of a four-entry ordering engine (outside CI) |
-| `make mutants` | runs the mutant table (outside CI) |
-| `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 (outside CI) |
-| `make synth-reduced` | the same at reduced sizes (outside CI) |
+```
+make -j3 lint elab
+make -k test coverage formal mutants
+```
+
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices,
+boolector and abc, and Python 3 with the packages in `dv/requirements.txt`
+are needed. `.ci/run` installs make and the Python packages, and stops with
+the names of any other tool that is missing.
+
+| Target | What it does | In CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default, no-merge and no-relaxed builds; waivers in `rtl/agl_iocb.vlt` | yes |
+| `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets | yes |
+| `make test` | compiles every testbench build in parallel, then runs the unit and top-level tests, directed and random on fixed seeds, and the performance targets, on `JOBS` workers (default: one per core). Every build carries line, branch and cover-point coverage | yes |
+| `make coverage` | merges the coverage of the last test run with `verilator_coverage` and prints line and branch coverage of `rtl/` per unit and in total, and the test plan cover points. It fails below 90% lines or branches, or while a cover point is unhit. Exclusions are listed in `dv/coverage/exclusions.tsv` and cover points in `dv/coverage/cover_points.tsv`. Run alone, it runs the tests first | yes |
+| `make formal` | SymbiYosys proofs of a four-entry ordering engine; every task must end PASS, so an undecided proof fails | yes |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy, builds it at reduced sizes and runs its catching test, in parallel; fails on a survivor without a waiver, a row that does not build or whose line is gone, a crash or a time-out | yes |
+| `make model` | rumur on the protocol models | no |
+| `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 | no |
+| `make synth-reduced` | the same at reduced sizes | no |
+
+Most top-level tests run on reduced sizes (32 write and read trackers, 64
+records, 64 B slots, 32-entry AR queue). The performance targets, one random
+run, a sweep of six directed tests and three control tests run at full size.
+Verilator counts statement blocks and branch arms, so a continuous assignment
+has no line of its own in the coverage figures.
 
 ## Measured results
 
