@@ -63,11 +63,12 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 
 ## Building and testing
 
-The test command is the two lines below, which CI runs through `.ci/run`.
+The test command is the three lines below, which CI runs through `.ci/run`.
 
 ```
 make -j3 lint elab
-make -k test coverage formal mutants
+make -k -j2 -Otarget formal test coverage
+make mutants
 ```
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices,
