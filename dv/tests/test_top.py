@@ -47,7 +47,11 @@ BUILDS = {
     "small":            {**SMALL, "MERGE_EN": 1, "RELAXED_EN": 1},
     "small_no_merge":   {**SMALL, "MERGE_EN": 0, "RELAXED_EN": 1},
     "small_no_relaxed": {**SMALL, "MERGE_EN": 1, "RELAXED_EN": 0},
+    "small_two":        {**SMALL, "MERGE_EN": 1, "RELAXED_EN": 1},
 }
+
+# Builds whose top is the two-bridge wrapper
+TWO_BRIDGE = {"small_two"}
 
 # Every directed test runs at reduced sizes. These also run at full size, as
 # a sweep of sizes, bursts, backpressure and snoops over the full index widths.
@@ -119,6 +123,10 @@ CASES = (
        ("tb_perf", "test_read_throughput", "default", 22),
        ("tb_perf", "test_mix_throughput_bursts", "default", 23),
        ("tb_perf", "test_mix_throughput_single", "default", 24)]
+    + [("tb_two_bridge", name, "small_two", 51) for name in
+       ("test_snoop_drops_queued_cancel", "test_contained_retry_ends_record",
+        "test_both_heads_retried_resources_held")]
+    + [("tb_two_bridge", "test_two_bridge_random", "small_two", seed) for seed in (61, 62)]
 )
 
 # Failing cases that the project has accepted for now, each with its reason
@@ -165,14 +173,25 @@ class BuildLock:
         self.handle.close()
 
 
+def toplevel(name):
+    return "agl_iocb_tb2" if name in TWO_BRIDGE else "agl_iocb_tb"
+
+
+def wrappers(name):
+    tops = [TB_DIR / "agl_iocb_tb.sv"]
+    if name in TWO_BRIDGE:
+        tops.append(TB_DIR / "agl_iocb_tb2.sv")
+    return tops
+
+
 @functools.lru_cache(maxsize=None)
 def build(name):
     os.environ["AGL_ROOT"] = str(RTL_ROOT)
     runner = get_runner("verilator")
-    testbench = [TB_DIR / "agl_iocb_tb.sv"] + ([COVER_BIND] if COVERAGE else [])
+    testbench = wrappers(name) + ([COVER_BIND] if COVERAGE else [])
     sources = file_list(RTL_ROOT / "rtl" / "agl_iocb.f") + testbench
     folder = build_dir(name)
-    binary = folder / "agl_iocb_tb"
+    binary = folder / toplevel(name)
     stamp = folder / "sources.txt"
     listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources)
     listing += f"\nwaves {os.environ.get('WAVES', '0')}\ncoverage {int(COVERAGE)}\ncxx {CXX_OPT}\n"
@@ -200,7 +219,7 @@ def build(name):
             stamp.unlink()
         runner.build(
             sources=testbench,
-            hdl_toplevel="agl_iocb_tb",
+            hdl_toplevel=toplevel(name),
             build_args=build_args,
             parameters=BUILDS[name],
             build_dir=folder,
@@ -237,7 +256,7 @@ def run(module, testcase, build_name, seed):
     try:
         runner.test(
             test_module=module,
-            hdl_toplevel="agl_iocb_tb",
+            hdl_toplevel=toplevel(build_name),
             hdl_toplevel_lang="verilog",
             testcase=testcase,
             seed=seed,
