@@ -191,7 +191,7 @@ def verdict(copy, report):
 
 
 def run_test(row, copy, test, log):
-    """'killed', 'passed', 'does not build', 'timed out' or 'crashed', and the failing test."""
+    """'killed', 'passed', 'does not build', 'timed out', 'crashed' or 'no such test', and the test."""
     builds = builds_of(test)
     code = command(copy, [sys.executable, "dv/build_all.py", "--jobs", str(BUILD_JOBS)] + builds, log)
     if code != 0:
@@ -206,8 +206,8 @@ def run_test(row, copy, test, log):
         return "timed out", ""
     if code == 0:
         return "passed", ""
-    if code == 5:
-        return "crashed", "no test selected"
+    if code in (4, 5):
+        return "no such test", test
     return verdict(copy, report)
 
 
@@ -289,7 +289,7 @@ def main():
             problems.append(f"{row['id']} {row['result']}: it leaves the table and draw.py draws a replacement")
         elif row["result"] == "survived" and not row["waiver"]:
             problems.append(f"{row['id']} survived without a waiver")
-        elif row["result"] in ("timed out", "crashed"):
+        elif row["result"] in ("timed out", "crashed", "no such test"):
             problems.append(f"{row['id']} {row['result']}, which is no kill")
     if not args.ids:
         if len(rows) != ROWS_REQUIRED:
