@@ -24,7 +24,7 @@ PARAMS_no_relaxed := RELAXED_EN=0
 vl_params   = $(foreach p,$(PARAMS_$(1)),-G$(p))
 sl_params   = $(foreach p,$(PARAMS_$(1)),-G $(p))
 
-.PHONY: all lint elab test coverage model formal synth synth-reduced mutants clean
+.PHONY: all lint elab test coverage model formal age-area synth synth-reduced mutants clean
 
 all: lint elab test coverage formal mutants
 
@@ -98,6 +98,12 @@ formal:
 	  found=1; echo "$$(dirname $$status): $$(cat $$status)"; \
 	  grep -q "^PASS" $$status || { echo "formal: $$(dirname $$status) did not pass"; exit 1; }; \
 	done; [ $$found = 1 ] || { echo "formal: no proof status found"; exit 1; }
+
+# Generic Yosys mapping of the full-size age matrix alone, for its cell count
+age-area:
+	@mkdir -p $(BUILD)/age
+	cd $(BUILD)/age && yosys -q -l yosys.log -p "read_slang -I $(AGL_ROOT)/rtl/include $(AGL_ROOT)/rtl/order/agl_age_matrix.sv --top agl_age_matrix -G ENTRIES=128; synth -top agl_age_matrix -flatten -noabc; tee -o stat.txt stat"
+	@sed -n '/cells$$/,/^$$/p' $(BUILD)/age/stat.txt
 
 synth:
 	bash syn/synth.sh

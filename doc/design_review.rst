@@ -51,3 +51,37 @@ No. Failing case                                                                
 19  A retried write is failed by containment, and its record waits for a credit grant that it will never use, so it never ends.                             high     A failed line with no grant and no request outstanding ends after its predecessor. A retried failed line spends its reissue and cancels the grant.         message model msg_retry (deadlock with containment), test_contained_retry_ends_record
 20  After the containment clear, every read fails until a new strict write arrives, because its stamp equals the last number of the window.                 medium   Each AR records a 1-bit epoch at acceptance, and the closed window fails only reads of the epoch before the clear.                                         message model msg_fault (read after clear), test_read_after_contain_clear
 === ======================================================================================================================================================= ======== ========================================================================================================================================================== ================================================================================================================================================================
+
+3. Architecture Changes
+=======================
+
+The changes below were made after both reviews. Each row gives the case that
+led to the change, and the runs that show the strict stream unchanged. The
+cell counts come from ``make age-area``, a generic Yosys mapping of the age
+matrix alone at 128 entries, run on the revision before and after the change.
+
+=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
+No. Case                                                                                                                                                                                                              Severity Fix or decision                                                                                                                                                                                                                                                             Covered by
+=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
+21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells. decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells. make formal, dv/unit order tests, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (reduced sizes), test_write_throughput (make test), make age-area
+=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
+
+The changes to the snoop unit are listed below.
+
+=== ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
+No. Failing case                                                                                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                                Covered by
+=== ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
+23  The head's ``GRANT`` and a younger line's ``GRANT_DATA`` arrive in one cycle, and another ``GRANT_DATA`` follows in the next. ``GRANT_DATA`` holds the one grant port into the ordering engine, so a snoop that arrived with the head's ``GRANT`` is decided while that grant still waits, and is answered ``CANCELLED``. high     A grant still waiting when the snoop decision meets its record travels with the snoop query, and the ordering engine counts it as granted. The head is forced to commit and answers ``RELEASED``. Only the record's own ``GRANT_DATA`` still takes the grant port. test_head_grant_pair_snoop, unit test head_grant_pair_snoop, assertion a_head_snoop_not_cancelled
+24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                               medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                          snoop bound proof of ``make formal``, assertion a_slot_bound
+=== ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
+
+4. Implementation Findings
+==========================
+
+Findings made during implementation, with their fixes, are listed below.
+
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+No. Failing case                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                     Covered by
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
+22  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires. medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts. test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth
+=== ========================================================================================================================================================================================================================================================= ======== ======================================================================================================================================================================================================================================================= ==============================================================================================================
