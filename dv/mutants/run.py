@@ -220,7 +220,8 @@ def run_one(row):
                           "--top-module", "agl_iocb"], log)
     if lint != 0:
         return row["id"], "does not build", ""
-    tests = [row["catching_test"]] if row["catching_test"] else UNIT_TESTS[row["unit"]]
+    # A catching test that no longer fails leaves the search to the unit's tests
+    tests = ([row["catching_test"]] if row["catching_test"] else []) + UNIT_TESTS[row["unit"]]
     outcome = (row["id"], "survived", "")
     for test in tests:
         result, name = run_test(row, copy, test, log)
