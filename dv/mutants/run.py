@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -224,12 +225,33 @@ def run_one(row):
     tests = ([row["catching_test"]] if row["catching_test"] else []) + UNIT_TESTS[row["unit"]]
     outcome = (row["id"], "survived", "")
     for test in tests:
+        if test != row["catching_test"] and not passes_unmutated(test):
+            return row["id"], "crashed", f"{test} fails on the unmutated tree"
         result, name = run_test(row, copy, test, log)
         if result != "passed":
             outcome = (row["id"], result, name or test)
             break
     shrink(copy)
     return outcome
+
+
+CHECKED = {}
+CHECKED_LOCK = threading.Lock()
+
+
+def passes_unmutated(test):
+    """Whether a selection passes on the unmutated tree, run once per selection."""
+    with CHECKED_LOCK:
+        if test not in CHECKED:
+            copy = WORK / "baseline"
+            log = copy / "baseline.log"
+            code = command(copy, [sys.executable, "dv/build_all.py", "--jobs", str(BUILD_JOBS)]
+                           + builds_of(test), log)
+            if code == 0:
+                code = command(copy, [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider"]
+                               + selection_args(test), log, limit=RUN_LIMIT_S)
+            CHECKED[test] = code == 0
+        return CHECKED[test]
 
 
 def baseline(tests, jobs):
@@ -247,6 +269,7 @@ def baseline(tests, jobs):
                        log, limit=RUN_LIMIT_S)
         if code != 0:
             sys.exit(f"mutants: a test fails on the unmutated tree, see {log}")
+    CHECKED.update({test: True for test in tests})
     print(f"baseline: {len(tests)} tests pass on the unmutated tree", flush=True)
 
 
