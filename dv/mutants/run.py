@@ -263,7 +263,7 @@ def baseline(tests, jobs):
         sys.exit(f"mutants: the unmutated tree does not build, see {log}")
     ids = [test for test in tests if " -k " not in test]
     runs = [["-n", str(jobs), "--dist", "loadgroup"] + ids] if ids else []
-    runs += [selection_args(test) for test in tests if " -k " in test]
+    runs += [["-n", str(jobs), "--dist", "loadgroup"] + selection_args(test) for test in tests if " -k " in test]
     for args in runs:
         code = command(copy, [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider"] + args,
                        log, limit=RUN_LIMIT_S)
