@@ -54,7 +54,7 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbenches for one bridge and for two bridges on one home, home node models, reference model and tests |
 | `dv/unit/` | unit testbenches of the ordering engine, read reorder buffer and snoop unit |
 | `dv/protocol/` | Murphi models of the fabric protocol and of the hazard pipeline |
-| `dv/formal/` | SymbiYosys proofs of the ordering engine and the snoop unit |
+| `dv/formal/` | SymbiYosys proofs of the ordering engine, the index pool, the B-slot ring and the snoop unit |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
 | `dv/coverage/` | coverage report, exclusions with their reasons, test plan cover points and their bind module |
 | `doc/` | specification and design review |
@@ -116,7 +116,7 @@ Other results are listed below.
 | Check | Result |
 |---|---|
 | `make model` | four runs pass: snoop configuration 130,007 states in 9 s, retry configuration 1,343,434 states in 113 s, fault configuration 885,858 states in 57 s, pipeline model 42,352 states in 3 s |
-| `make formal` | ordering engine at four trackers: exactly-once in-order commit proved unbounded (abc pdr); a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached |
+| `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached |
 | `make coverage` | 109 runs merged: 98.6% of lines (1,934 of 1,961) and 98.3% of branches (562 of 572) of `rtl/`, 78 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 92.8% and 97.8%, control 100% and 100%, fabric 99.1% and 96.1%, front end 99.5% and 97.6%, merge 100% and 100%, ordering 99.2% and 98.9%, packages 100% (no branches), read 100% and 100%, snoop 97.2% and 97.3%, top 100% (no branches). All 18 test plan cover points are hit. Measured on a revision before the latest front-end, ordering and snoop changes |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
@@ -138,6 +138,7 @@ marked in the runners' known-issue lists.
 | CI time | on this 8-core machine, shared with other jobs (load average 22 to 27), `.ci/run` on a fresh clone with an empty HOME took 6 minutes for lint and elaboration and 39 minutes for the proofs, tests and coverage (17 minutes of it compiling the eight testbench builds, 17 minutes in pytest with 147 passed and 1 known issue). Its mutant stage was stopped before it finished, and `make mutants` was timed alone (figure above). This is over the half-hour aim. No unloaded or 2-core run has been timed. |
 | unhit cover properties | three cover properties of the RTL outside the test plan are never hit: `agl_csr.c_status_clear_race`, `agl_err_log.c_push_pop_full` and `agl_fab_engine.c_crd_return_blocks_wreq`. |
 | coverage holes | the unhit lines left are constant functions that Verilator folds at build time (`agl_pick_lowest.sv`, `agl_line_cam.sv`), the read-during-write case of the RAM model, and short arms in the snoop decision, the commit select, the retry tree and the burst splitter; `build/coverage/holes.txt` lists them. |
+| B-slot count checked only in the proof | `agl_b_slots` checks in simulation that a slot is not handed out while open and that a B leaves only from an open slot, but the free-plus-taken count of its ring is checked only in the formal harness, not by a concurrent assertion in the module. |
 | protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
 | one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
