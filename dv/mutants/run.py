@@ -52,9 +52,9 @@ UNIT_TESTS = {
 }
 
 # A run is a kill only when a check fails: a reference or testbench check, an
-# RTL assertion, or the cycle watchdog. A crash, a testbench error or a
-# time-out is not.
-CHECK_FAILURES = re.compile(r"\b(AssertionError|CheckFailure|HomeError)\b|watchdog|Assertion failed|"
+# expected or unexpected PSLVERR seen by the APB host, an RTL assertion, or
+# the cycle watchdog. A crash, a testbench error or a time-out is not.
+CHECK_FAILURES = re.compile(r"\b(AssertionError|CheckFailure|HomeError|APBSlvErr)\b|watchdog|Assertion failed|"
                             r"%Error: \S+\.sv:\d+: \S+: \w+")
 TOP_ID = re.compile(r"test_(top|control)\[.*-(small[a-z_]*|default)-\d+\]")
 UNIT_ID = re.compile(r"test_unit\[([a-z_]+)-")
