@@ -119,7 +119,7 @@ Other results are listed below.
 | `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached |
 | `make coverage` | 109 runs merged: 98.6% of lines (1,934 of 1,961) and 98.3% of branches (562 of 572) of `rtl/`, 78 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 92.8% and 97.8%, control 100% and 100%, fabric 99.1% and 96.1%, front end 99.5% and 97.6%, merge 100% and 100%, ordering 99.2% and 98.9%, packages 100% (no branches), read 100% and 100%, snoop 97.2% and 97.3%, top 100% (no branches). All 18 test plan cover points are hit. Measured on a revision before the latest front-end, ordering and snoop changes |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
-| `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
+| `make mutants` | 30 one-line faults (deliberate test bugs on copies), each built at reduced sizes and run against its catching test: 29 killed, 1 survivor waived as equivalent (M03, a reset value that is overwritten before any read). M09 left the table because the age matrix rework removed its line, and M34 was drawn in its place. The run took 46 minutes on a shared machine (load average about 22), 102 minutes of CPU. `dv/mutants/mutants.tsv` names each catching test |
 | `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
 | `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
 
@@ -135,7 +135,7 @@ marked in the runners' known-issue lists.
 | setup miss in the front end | at reduced size the path from the W skid buffer through WREADY and the W acceptance counter (`w_owed_q`) misses 2.604 ns by 838 ps before placement. The counter should take the AW beat count from a register and precompute both next values, so WREADY only selects between them; this is not done yet. |
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone 98,300 cells in a generic mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
 | single-line mix with longer `COMP` latency | the B-slot budget case of the design review (single-line writes with a longer `COMP` latency) has no run yet. |
-| CI time | on this 8-core machine, shared with other jobs (load average 22 to 27), `.ci/run` on a fresh clone with an empty HOME took 6 minutes for lint and elaboration and 39 minutes for the proofs, tests and coverage (17 minutes of it compiling the eight testbench builds, 17 minutes in pytest with 147 passed and 1 known issue). Its mutant stage was stopped before it finished, and `make mutants` was timed alone (figure above). This is over the half-hour aim. No unloaded or 2-core run has been timed. |
+| CI time | on this 8-core machine, shared with other jobs (load average 22 to 27), `.ci/run` on a fresh clone with an empty HOME took 6 minutes for lint and elaboration and 39 minutes for the proofs, tests and coverage (17 minutes of it compiling the eight testbench builds, 17 minutes in pytest with 147 passed and 1 known issue). Its mutant stage was stopped before it finished, and `make mutants` alone took 46 minutes, so CI takes about 91 minutes here, over the half-hour aim. No unloaded or 2-core run has been timed. |
 | unhit cover properties | three cover properties of the RTL outside the test plan are never hit: `agl_csr.c_status_clear_race`, `agl_err_log.c_push_pop_full` and `agl_fab_engine.c_crd_return_blocks_wreq`. |
 | coverage holes | the unhit lines left are constant functions that Verilator folds at build time (`agl_pick_lowest.sv`, `agl_line_cam.sv`), the read-during-write case of the RAM model, and short arms in the snoop decision, the commit select, the retry tree and the burst splitter; `build/coverage/holes.txt` lists them. |
 | B-slot count checked only in the proof | `agl_b_slots` checks in simulation that a slot is not handed out while open and that a B leaves only from an open slot, but the free-plus-taken count of its ring is checked only in the formal harness, not by a concurrent assertion in the module. |
