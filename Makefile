@@ -24,7 +24,7 @@ PARAMS_no_relaxed := RELAXED_EN=0
 vl_params   = $(foreach p,$(PARAMS_$(1)),-G$(p))
 sl_params   = $(foreach p,$(PARAMS_$(1)),-G $(p))
 
-.PHONY: all lint elab test coverage model formal age-area synth synth-reduced mutants clean
+.PHONY: all lint elab test coverage regress model formal age-area synth synth-reduced mutants clean
 
 all: lint elab test coverage formal mutants
 
@@ -83,6 +83,14 @@ test:
 coverage: test
 	$(PYTHON) dv/coverage/report.py $(BUILD)/coverage $(COV_RUNS)
 
+# Random top-level tests on 50 seeds per reduced-size build (outside CI)
+REGRESS_JOBS ?= 3
+
+regress:
+	$(PYTHON) dv/tests/regress.py
+	@mkdir -p $(BUILD)
+	set -o pipefail; $(PYTHON) -m pytest -q -rf -n $(REGRESS_JOBS) dv/tests/regress.py 2>&1 | tee $(BUILD)/regress.log
+
 # ============================================================================
 # Protocol models, proofs, synthesis
 # ============================================================================
@@ -125,3 +133,23 @@ clean:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+# ============================================================================
+# Layout and gate-level simulation
+# ============================================================================
+# Layout runs unit by unit at the reduced sizes of syn/pnr/config.mk, one
+# unit after another. PNR_UNITS picks a subset.
+
+PNR_UNITS ?= agl_merge agl_csr agl_fab_engine agl_wr_order agl_axi_front \
+             agl_rd_engine agl_snoop_hazard agl_line_buffer
+
+.PHONY: pnr pnr-synth gls
+
+pnr:
+	@set -e; for unit in $(PNR_UNITS); do bash syn/pnr/pnr.sh $$unit; done
+
+pnr-synth:
+	@set -e; for unit in $(PNR_UNITS); do bash syn/pnr/pnr.sh $$unit synth; done
+
+gls:
+	bash dv/gls/run_gls.sh

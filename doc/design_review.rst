@@ -30,7 +30,7 @@ No. Failing case                                                                
 9   A FIXED strict burst is answered without making a line, its sequence number never retires, and a read behind it waits forever.                                                                                                 medium   A rejected burst makes one zero-mask line with the error and last flags.                                                                                          test_fixed_write_then_read
 10  A timed-out record keeps its links, and a late ``ERROR`` or ``COMP`` changes a B slot that a new transaction has taken.                                                                                                        medium   A timed-out record becomes an orphan without tracker or B-slot links. A timed-out read tracker stays allocated until its late response.                           message model msg_fault (timeout with late responses), test_late_response_after_timeout
 11  Single-line reads behind single-line strict writes wait about 90 cycles each, and a 32-entry AR queue caps the mix at 0.96 lines per cycle.                                                                                    high     The AR queue holds 128 entries in a RAM.                                                                                                                          test_mix_throughput_single (make test)
-12  One-line AWs hold a B slot for about 180 cycles, and 128 slots leave no margin at 0.6 AWs per cycle.                                                                                                                           medium   256 B slots.                                                                                                                                                      test_mix_throughput_single (make test); a run with longer ``COMP`` latency is not yet written
+12  One-line AWs hold a B slot for about 180 cycles, and 128 slots leave no margin at 0.6 AWs per cycle.                                                                                                                           medium   256 B slots.                                                                                                                                                      test_mix_throughput_single and test_mix_throughput_single_long_comp (150-cycle ``COMP``, make test)
 13  Continuing one ID in the R generator through the round robin and list tables takes about 3.6 ns of a 2.6 ns cycle.                                                                                                             high     The current list's head and next two lines are registered and fetched one step ahead. Only an ID switch may cost a cycle.                                         test_read_throughput (make test); make synth not yet complete
 14  The commit selection through two serial 128-wide age-matrix reductions takes about 2.4 ns of 2.6 ns.                                                                                                                           medium   The oldest and second-oldest uncommitted trackers are registered, and the selection uses them.                                                                    test_write_throughput (make test); make synth not yet complete
 15  The two 8 KiB SRAM macros named in the requirements are single-port and half a line wide, which gives one line access per cycle where two per buffer are needed.                                                               decision Each 8 KiB buffer is built from eight 1R1W register-file macros, which keeps the capacity and gives a line-wide write port and read port.                         test_write_throughput, test_read_throughput (make test)
@@ -55,24 +55,21 @@ No. Failing case                                                                
 3. Architecture Changes
 =======================
 
-The changes below were made after both reviews. Each row gives the case that
-led to the change, and the runs that show the strict stream unchanged. The
-cell counts come from ``make age-area``, a generic Yosys mapping of the age
-matrix alone at 128 entries, run on the revision before and after the change.
-
-=== ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
 No. Case                                                                                                                                                                                                              Severity Fix or decision                                                                                                                                                                                                                                                             Covered by
 === ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
 21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells. decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells. make formal, dv/unit order tests, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (reduced sizes), test_write_throughput (make test), make age-area
 === ================================================================================================================================================================================================================= ======== =========================================================================================================================================================================================================================================================================== ===========================================================================================================================================================================
 
 The changes to the snoop unit are listed below.
+=======
+The changes below were made to the architecture after the reviews above.
+Each row gives the failing case that led to the change.
 
 === ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
 No. Failing case                                                                                                                                                                                                                                                                                                              Severity Fix                                                                                                                                                                                                                                                                Covered by
 === ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
 23  The head's ``GRANT`` and a younger line's ``GRANT_DATA`` arrive in one cycle, and another ``GRANT_DATA`` follows in the next. ``GRANT_DATA`` holds the one grant port into the ordering engine, so a snoop that arrived with the head's ``GRANT`` is decided while that grant still waits, and is answered ``CANCELLED``. high     A grant still waiting when the snoop decision meets its record travels with the snoop query, and the ordering engine counts it as granted. The head is forced to commit and answers ``RELEASED``. Only the record's own ``GRANT_DATA`` still takes the grant port. test_head_grant_pair_snoop, unit test head_grant_pair_snoop, assertion a_head_snoop_not_cancelled
-24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                               medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                          snoop bound proof of ``make formal``, assertion a_slot_bound
+24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                               medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                          bounded answer proof of ``make formal``, assertion a_done_sent
 === ========================================================================================================================================================================================================================================================================================================================= ======== ================================================================================================================================================================================================================================================================== =================================================================================================
 
 4. Implementation Findings

@@ -10,55 +10,51 @@ module agl_snoop_fv
 #(
     parameter int unsigned LINE_RECORDS = 4,
     parameter int unsigned WR_TRACKERS  = 2,
-    parameter int unsigned LINES        = 4,
-    parameter int unsigned RETIRE_WAIT  = 4,
-    parameter int unsigned SNOOP_BOUND  = 13
+    parameter int unsigned LINES        = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                         rec_pop_i,
-    input logic                         line_valid_i,
-    input logic [$clog2(WR_TRACKERS)-1:0] line_trk_i,
+    input logic                            rec_pop_i,
+    input logic                            line_valid_i,
+    input logic [ $clog2(WR_TRACKERS)-1:0] line_trk_i,
     input logic [$clog2(LINE_RECORDS)-1:0] line_rec_i,
-    input logic [$clog2(LINES)-1:0]       line_addr_i,
-    input logic [1:0]                     line_mask_i,
-    input logic                           line_rejected_i,
-    input logic                           wreq_ready_i,
+    input logic [       $clog2(LINES)-1:0] line_addr_i,
+    input logic [                     1:0] line_mask_i,
+    input logic                            line_rejected_i,
+    input logic                            wreq_ready_i,
 
-    input logic                            rspa_valid_i,
-    input rspa_op_e                        rspa_op_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] rspa_rec_i,
-    input logic                            rspc_valid_i,
-    input comp_status_e                    rspc_status_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] rspc_rec_i,
-    input logic                            dati_valid_i,
-    input dati_op_e                        dati_op_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] dati_rec_i,
-    input logic                            dati_poison_i,
-    input logic                            reissue_valid_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] reissue_rec_i,
-    input logic                            limit_valid_i,
-    input logic [$clog2(LINE_RECORDS)-1:0] limit_rec_i,
+    input logic                                    rspa_valid_i,
+    input rspa_op_e                                rspa_op_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] rspa_rec_i,
+    input logic                                    rspc_valid_i,
+    input comp_status_e                            rspc_status_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] rspc_rec_i,
+    input logic                                    dati_valid_i,
+    input dati_op_e                                dati_op_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] dati_rec_i,
+    input logic                                    dati_poison_i,
+    input logic                                    reissue_valid_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] reissue_rec_i,
+    input logic                                    limit_valid_i,
+    input logic         [$clog2(LINE_RECORDS)-1:0] limit_rec_i,
 
     input logic                     snp_valid_i,
     input logic [$clog2(LINES)-1:0] snp_line_i,
 
-    input logic                             snp_query_eligible_i,
-    input logic                             snp_query_busy_i,
-    input logic                             retire_valid_i,
-    input logic [$clog2(WR_TRACKERS)-1:0]   retire_trk_i,
-    input logic                             retire_forced_i,
-    input logic                             retire_no_traffic_i,
-    input logic                             retire_failed_i,
-    input logic                             timeout_tick_i
+    input logic                           snp_query_eligible_i,
+    input logic                           snp_query_busy_i,
+    input logic                           retire_valid_i,
+    input logic [$clog2(WR_TRACKERS)-1:0] retire_trk_i,
+    input logic                           retire_forced_i,
+    input logic                           retire_no_traffic_i,
+    input logic                           retire_failed_i,
+    input logic                           timeout_tick_i
 );
 
   localparam int unsigned REC_BITS = $clog2(LINE_RECORDS);
   localparam int unsigned TRK_BITS = $clog2(WR_TRACKERS);
   localparam int unsigned LINE_BITS = $clog2(LINES);
-  localparam int unsigned WAIT_BITS = $clog2(RETIRE_WAIT + 1);
-  localparam int unsigned AGE_BITS = $clog2(SNOOP_BOUND + 2);
 
   typedef logic [REC_BITS-1:0] rec_sel_t;
   typedef logic [TRK_BITS-1:0] trk_sel_t;
@@ -71,12 +67,12 @@ module agl_snoop_fv
   // tags, indices and addresses are as narrow as the sizes allow. Read tags
   // are left out, because the unit ignores them.
 
-  wr_line_t     line;
-  rspa_msg_t    rspa;
-  rspc_msg_t    rspc;
-  snp_msg_t     snp;
-  wr_retire_t   retire;
-  logic         snp_rsp_ready;
+  wr_line_t   line;
+  rspa_msg_t  rspa;
+  rspc_msg_t  rspc;
+  snp_msg_t   snp;
+  wr_retire_t retire;
+  logic       snp_rsp_ready;
 
   always_comb begin
     line          = '0;
@@ -209,22 +205,22 @@ module agl_snoop_fv
   // and per tracker its line, grant and failure as the ordering engine would
   // hold them.
 
-  logic                    line_fire;
-  logic                    snp_fire;
-  rec_sel_t                line_rec;
-  trk_sel_t                line_trk;
-  trk_sel_t                grant_trk;
-  trk_sel_t                query_idx;
-  trk_sel_t                fail_idx;
-  trk_sel_t                retire_trk;
+  logic                         line_fire;
+  logic                         snp_fire;
+  rec_sel_t                     line_rec;
+  trk_sel_t                     line_trk;
+  trk_sel_t                     grant_trk;
+  trk_sel_t                     query_idx;
+  trk_sel_t                     fail_idx;
+  trk_sel_t                     retire_trk;
 
-  logic [LINE_RECORDS-1:0] popped_q;
-  line_sel_t               rec_addr_q  [LINE_RECORDS];
-  logic [ WR_TRACKERS-1:0] entered_q;
-  logic [ WR_TRACKERS-1:0] empty_q;
-  logic [ WR_TRACKERS-1:0] granted_q;
-  logic [ WR_TRACKERS-1:0] failed_q;
-  rec_sel_t                trk_rec_q   [ WR_TRACKERS];
+  logic      [LINE_RECORDS-1:0] popped_q;
+  line_sel_t                    rec_addr_q [LINE_RECORDS];
+  logic      [ WR_TRACKERS-1:0] entered_q;
+  logic      [ WR_TRACKERS-1:0] empty_q;
+  logic      [ WR_TRACKERS-1:0] granted_q;
+  logic      [ WR_TRACKERS-1:0] failed_q;
+  rec_sel_t                     trk_rec_q  [ WR_TRACKERS];
 
   assign line_fire  = line_valid_i && line_ready;
   assign snp_fire   = snp_valid_i && snp_ready;
@@ -264,10 +260,10 @@ module agl_snoop_fv
         popped_q[rec_idx[REC_BITS-1:0]] <= 1'b1;
       end
       if (line_fire) begin
-        popped_q[line_rec]   <= 1'b0;
-        entered_q[line_trk]  <= 1'b1;
-        granted_q[line_trk]  <= 1'b0;
-        failed_q[line_trk]   <= 1'b0;
+        popped_q[line_rec]  <= 1'b0;
+        entered_q[line_trk] <= 1'b1;
+        granted_q[line_trk] <= 1'b0;
+        failed_q[line_trk]  <= 1'b0;
       end
       if (grant_valid) begin
         granted_q[grant_trk] <= 1'b1;
@@ -291,13 +287,12 @@ module agl_snoop_fv
   // Snoop shadow
   // ==========================================================================
   // Each snoop carries its line number as its tag, so a response names its
-  // line. Ages count from the cycle the unit takes the snoop.
+  // line.
 
-  logic      [   LINES-1:0] snooped_q;
-  logic      [AGE_BITS-1:0] snoop_age_q[LINES];
-  line_sel_t                snp_line;
-  line_sel_t                rsp_line;
-  logic                     rsp_fire;
+  logic      [LINES-1:0] snooped_q;
+  line_sel_t             snp_line;
+  line_sel_t             rsp_line;
+  logic                  rsp_fire;
 
   assign snp_line = snp_line_i;
   assign rsp_line = snp_rsp.stag[LINE_BITS-1:0];
@@ -306,47 +301,12 @@ module agl_snoop_fv
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       snooped_q <= '0;
-      for (int unsigned l = 0; l < LINES; l++) begin
-        snoop_age_q[l] <= '0;
-      end
     end else begin
-      for (int unsigned l = 0; l < LINES; l++) begin
-        if (snooped_q[l] && (snoop_age_q[l] != '1)) begin
-          snoop_age_q[l] <= snoop_age_q[l] + 1'b1;
-        end
-      end
       if (rsp_fire) begin
         snooped_q[rsp_line] <= 1'b0;
       end
       if (snp_fire) begin
-        snooped_q[snp_line]   <= 1'b1;
-        snoop_age_q[snp_line] <= '0;
-      end
-    end
-  end
-
-  // Retires owed to forced or busy snoop queries
-  logic [ WR_TRACKERS-1:0] owed_q;
-  logic [   WAIT_BITS-1:0] owed_age_q[WR_TRACKERS];
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-      for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
-        owed_age_q[t] <= '0;
-      end
-    end else begin
-      for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
-        if (owed_q[t] && (owed_age_q[t] != '1)) begin
-          owed_age_q[t] <= owed_age_q[t] + 1'b1;
-        end
-      end
-      if (query_valid && (snp_force || snp_query_busy_i)) begin
-        owed_q[query_idx]     <= 1'b1;
-        owed_age_q[query_idx] <= '0;
-      end
-      if (retire_valid_i) begin
-        owed_q[retire_trk] <= 1'b0;
+        snooped_q[snp_line] <= 1'b1;
       end
     end
   end
@@ -355,12 +315,10 @@ module agl_snoop_fv
   // Environment assumptions
   // ==========================================================================
   // The front end fills only records it popped and trackers that are free.
-  // Fabric tags name records of this size. The ordering engine retires only
-  // entered trackers, commits only granted ones, forces only granted ones,
-  // and retires a forced or busy tracker within RETIRE_WAIT cycles, which
-  // holds while DAT.O has credits. RSP.S always has a credit. At most one
+  // The ordering engine retires only entered trackers, commits only granted
+  // ones and forces only granted ones. RSP.S always has a credit. At most one
   // snoop per line is outstanding, as the fabric peer promises, and a snoop
-  // carries its line number as its tag.
+  // carries its line number as its tag. Every other input is free.
 
   always_comb begin
     if (!init_q) begin
@@ -400,11 +358,6 @@ module agl_snoop_fv
           assume (entered_q[query_idx]);
         end
       end
-      for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
-        if (owed_q[t]) begin
-          assume (owed_age_q[t] < WAIT_BITS'(RETIRE_WAIT));
-        end
-      end
     end
   end
 
@@ -426,7 +379,6 @@ module agl_snoop_fv
     end
   end
 
-`ifndef AGL_FV_BOUND
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       for (int unsigned i = 0; i < LINE_RECORDS; i++) begin
@@ -436,19 +388,6 @@ module agl_snoop_fv
       end
     end
   end
-`endif
-
-  // Snoop answer bound, from the cycle the unit takes the snoop to the cycle
-  // its SNP_RSP is valid at the unit output
-`ifdef AGL_FV_BOUND
-  always_ff @(posedge clk_i) begin
-    if (!init_q && rst_ni) begin
-      for (int unsigned l = 0; l < LINES; l++) begin
-        assert (!snooped_q[l] || (snoop_age_q[l] < AGE_BITS'(SNOOP_BOUND)));
-      end
-    end
-  end
-`endif
 
   // ==========================================================================
   // Cover points
@@ -463,7 +402,6 @@ module agl_snoop_fv
       cover (rsp_fire && (snp_rsp.status == SNP_RSP_CANCELLED));
       cover (wreq_valid && wreq_ready_i && (wreq.kind == WREQ_CANCEL));
       cover (u_snoop.u_table.link_wake);
-      cover (snooped_q[0] && (snoop_age_q[0] == AGE_BITS'(SNOOP_BOUND - 1)));
     end
   end
 

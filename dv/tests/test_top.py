@@ -129,8 +129,56 @@ CASES = (
     + [("tb_two_bridge", "test_two_bridge_random", "small_two", seed) for seed in (61, 62)]
 )
 
+# Random fault mix, one fixed seed per shipped reduced-size build
+CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed in
+          (("small", 51), ("small_no_merge", 52), ("small_no_relaxed", 53))]
+# Seeds from make regress: a reopened window (small 1007 and 1010, small_no_merge 1006), the
+# AW count of an unaligned write split by the AXI master (small 1011), a merge assertion
+# (small 1015), and a reset in the mix (small_no_relaxed 1010, whose reopened window the earlier
+# reset now avoids)
+REGRESS_SEEDS = (("small", 1007), ("small", 1010), ("small", 1011), ("small", 1015),
+                 ("small_no_merge", 1006), ("small_no_relaxed", 1010))
+CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed in REGRESS_SEEDS]
+CASES += [("tb_faults", "test_timeout_after_contain_clear", "small", 54)]
+CASES += [("tb_faults", "test_contain_meets_merge", "small", 58)]
+CASES += [("tb_faults", "test_partial_regranted_after_snoops", "small", 59)]
+CASES += [("tb_faults", name, build_name, 57) for build_name in ("small", "small_no_merge") for name in
+          ("test_error_right_after_clear", "test_timeout_right_after_clear", "test_error_after_clear_and_write")]
+CASES += [("tb_head", "test_head_grant_pair_snoop", build_name, 56)
+          for build_name in ("small", "small_no_merge")]
+CASES += [("tb_budget", "test_mix_throughput_single_long_comp", "default", 25)]
+CASES += [("tb_faults", name, build_name, 55) for build_name in ("small", "default") for name in
+          ("test_read_waits_across_two_windows", "test_read_waits_across_two_clears")]
+CASES += [("tb_review", name, "small", 61) for name in
+          ("test_read_held_across_three_clears", "test_read_waits_across_sequence_wrap",
+           "test_failure_while_window_open", "test_error_after_clear")]
+
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {}
+
+SINGLE_WINDOW = "fails on the single-window RTL"
+REOPENED = ("a failure of the first strict write after a clear reopens the cleared window, so "
+            "CONTAIN_FIRST keeps its first number and a read stamped in it but accepted after the clear fails")
+KNOWN_ISSUES.update({f"{name}-{build_name}-55": SINGLE_WINDOW for build_name in ("small", "default")
+                     for name in ("test_read_waits_across_two_windows", "test_read_waits_across_two_clears")})
+KNOWN_ISSUES.update({
+    "test_timeout_after_contain_clear-small-54": REOPENED,
+    "test_fault_mix-small-51": REOPENED,
+    "test_fault_mix-small-1007": REOPENED,
+    "test_fault_mix-small-1010": REOPENED,
+    "test_fault_mix-small-1015": ("RTL assertion a_merge_done_expected in the ordering engine when a strict "
+                                  "partial line gets its third GRANT_DATA after two snoop cancels; not reduced"),
+    "test_fault_mix-small_no_merge-1006": REOPENED,
+})
+KNOWN_ISSUES.update({f"{name}-{build_name}-57": REOPENED for build_name in ("small", "small_no_merge")
+                     for name in ("test_error_right_after_clear", "test_timeout_right_after_clear")})
+KNOWN_ISSUES.update({
+    "test_read_held_across_three_clears-small-61": ("each failure right after a clear reopens the cleared window, "
+                                                    "so read D, stamped 13 and accepted after the third clear, "
+                                                    "is answered SLVERR"),
+    "test_read_waits_across_sequence_wrap-small-61": ("the read engine's a_gate_ordered assertion fires when reads "
+                                                      "that waited while 32,769 strict writes committed pass the gate"),
+})
 
 
 def file_list(path):

@@ -58,7 +58,8 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
 | `dv/coverage/` | coverage report, exclusions with their reasons, test plan cover points and their bind module |
 | `doc/` | specification and design review |
-| `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
+| `syn/` | OpenROAD flow configuration, constraints and elaboration checks, and in `syn/pnr/` the unit layout flow |
+| `dv/gls/` | netlist simulation: register-file model, sized shell around the netlist, reset testbench and runner |
 | `sw/` | C register header |
 
 ## Building and testing
@@ -88,6 +89,10 @@ the names of any other tool that is missing.
 | `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count | no |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 | no |
 | `make synth-reduced` | the same at reduced sizes | no |
+| `make regress` | random top-level tests on 50 seeds per reduced-size build | no |
+| `make pnr` | layout of each unit at the layout sizes, checked for routing, DRC and slack at both corners; `PNR_UNITS` picks units | no |
+| `make pnr-synth` | synthesis only of each unit at the layout sizes, for cell counts | no |
+| `make gls` | synthesis of the top at the layout sizes and simulation of its netlist in Icarus | no |
 
 Most top-level tests run on reduced sizes (32 write and read trackers, 64
 records, 64 B slots, 32-entry AR queue). The performance targets, one random
@@ -110,18 +115,85 @@ size). Each performance run covers at least 20,000 lines.
 | reads on 16 IDs, 100-cycle data latency | 0.994 lines per cycle (`test_read_throughput`) | at least 0.85 |
 | 50/50 mix, 1 to 64 full lines per transfer, 6.7% of grants snooped | 1.877 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_bursts`) | at least 1.2, no snoop over 24 cycles |
 | 50/50 mix, single-line transfers, 7.0% of grants snooped | 1.853 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_single`) | at least 1.2, no snoop over 24 cycles |
+| 50/50 mix, single-line transfers, 150-cycle `COMP`, 7.1% of grants snooped | 1.852 lines per cycle, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`, run alone) | at least 1.2, no snoop over 24 cycles |
 
 Other results are listed below.
 
 | Check | Result |
 |---|---|
 | `make model` | four runs pass: snoop configuration 130,007 states in 9 s, retry configuration 1,343,434 states in 113 s, fault configuration 885,858 states in 57 s, pipeline model 42,352 states in 3 s |
-| `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached |
+| `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached Snoop unit at four line records: no two records of one line requesting, retried, granted or committed without `COMP` at once, no counterexample to depth 16 (abc bmc3, bounded); 6 cover points reached. Snoop decision stage at four answer slots: every decided snoop answered within 9 cycles while RSP.S has a credit and the ordering engine retires a forced or busy tracker within 4 cycles, no counterexample to depth 13 (abc bmc3, bounded). Adding the two lookup cycles and the port registers, by reasoning and not by proof, gives at most 14 cycles from SNP to `SNP_RSP` for a snoop that finds a free slot |
 | `make coverage` | 109 runs merged: 98.6% of lines (1,934 of 1,961) and 98.3% of branches (562 of 572) of `rtl/`, 78 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 92.8% and 97.8%, control 100% and 100%, fabric 99.1% and 96.1%, front end 99.5% and 97.6%, merge 100% and 100%, ordering 99.2% and 98.9%, packages 100% (no branches), read 100% and 100%, snoop 97.2% and 97.3%, top 100% (no branches). All 18 test plan cover points are hit. Measured on a revision before the latest front-end, ordering and snoop changes |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies), each built at reduced sizes and run against its catching test: 29 killed, 1 survivor waived as equivalent (M03, a reset value that is overwritten before any read). M09 left the table because the age matrix rework removed its line, and M34 was drawn in its place. The run took 46 minutes on a shared machine (load average about 22), 102 minutes of CPU. `dv/mutants/mutants.tsv` names each catching test |
 | `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
 | `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
+
+## Layout and netlist simulation
+
+The default build is several hundred thousand cells, far past one layout, so
+`make pnr` lays out each unit alone at reduced sizes. Every unit is built from
+one configuration (`syn/pnr/config.mk`, which takes the unit's module as
+`AGL_UNIT`) and one SDC (`syn/pnr/constraints.sdc`), with the sizes listed
+below. `make gls` synthesizes the top at the same sizes.
+
+| Parameter | Layout size |
+|---|---|
+| `WR_TRACKERS` | 8 |
+| `RD_TRACKERS` | 8 |
+| `LINE_RECORDS` | 16 |
+| `B_SLOTS` | 16 |
+| `AR_QUEUE` | 8 |
+| `MERGE_EN`, `RELAXED_EN` | 1 |
+
+The clock is 2.604 ns (384 MHz), timed at the WC and BC corners of ASAP7. A
+unit port faces another unit on the same clock, so every input and output
+has a maximum delay of half the cycle (1,302 ps) and a minimum delay of 130
+ps. A unit passes when every signal net is routed, the detailed router ends
+with no violation, and the worst setup and hold slack at both corners is not
+negative. `syn/pnr/check_reports.py` reads these figures from the flow's
+reports and fails when a report or a figure in it is missing.
+
+The cell counts after synthesis at the layout sizes, measured by
+`make pnr-synth`, are listed below. Every unit stays under 40,000 cells.
+
+| Unit | Module | Cells | Port bits |
+|---|---|---|---|
+| AXI front end | `agl_axi_front` | 18,221 | 1,513 |
+| Write ordering engine | `agl_wr_order` | 7,097 | 1,551 |
+| Snoop and hazard unit | `agl_snoop_hazard` | 19,878 | 513 |
+| Read engine | `agl_rd_engine` | 23,615 | 2,698 |
+| Fabric protocol engine | `agl_fab_engine` | 13,077 | 2,823 |
+| Data buffers | `agl_line_buffer` | 1,309 (19 macros) | 3,147 |
+| Partial-line merge engine | `agl_merge` | 3,428 | 1,188 |
+| Control and status | `agl_csr` | 4,996 | 263 |
+
+The layout results, measured by `make pnr`, are listed below. Slack is the
+worst slack and the total negative slack in picoseconds, timed on extracted
+parasitics over every endpoint, recovery and removal checks included. Cells
+exclude fill and tap cells.
+
+| Unit | Cells | Routed | DRC | WC setup | WC hold | BC setup | BC hold | Wall time | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `agl_csr` | 5,079 | all 5,255 signal nets | 0 | +533.4 / 0 | +14.4 / 0 | +967.9 / 0 | +34.2 / 0 | 100 min | pass |
+
+The other seven units have not been laid out yet (see the known issues). The
+`agl_csr` layout ran before the pin-spacing line was added to
+`syn/pnr/config.mk`, so its pins kept the flow's default spacing. The wall
+time was taken on a shared 8-core machine with the flow limited to two
+threads.
+
+The netlist simulation runs the synthesized top (86,486 cells at the layout
+sizes, before placement) in Icarus with the platform's RVT cell models,
+without delays, and with `dv/gls/fakeregfile_128x64.v` for the register-file
+macros. The results, measured by `make gls`, are listed below.
+
+| Check | Result |
+|---|---|
+| reset from unknown state (`dv/gls/agl_reset_x_tb.sv`) | every flop, RAM word and input starts unknown. All 17 valid, ready, credit-return, link-active, quiesce-acknowledge and interrupt outputs are known from the fourth reset cycle through 200 cycles after it, and the ready, valid, credit-return and link-active outputs are low in reset. 67 s |
+| `test_incr_full_lines`, seed 4 | passes through the home model and reference model, 1,000 cycles, 26 commits and 26 reads, 158 s |
+| `test_read_behind_strict_write`, seed 4 | passes, 2,936 cycles, 36 commits and 36 reads, 442 s |
+| run time | synthesis of the top 17 minutes, whole `make gls` 11.6 minutes with the netlist up to date, on a shared 8-core machine |
 
 ## Known issues
 
@@ -134,11 +206,23 @@ marked in the runners' known-issue lists.
 | full-size timing not shown | `make synth` of the full-size build did not finish (ABC mapping of about 873,000 gates, stopped after over 85 minutes). Only the reduced-size figure above exists, before placement and with paths from the reset synchronizer left to placement. |
 | setup miss in the front end | at reduced size the path from the W skid buffer through WREADY and the W acceptance counter (`w_owed_q`) misses 2.604 ns by 838 ps before placement. The counter should take the AW beat count from a register and precompute both next values, so WREADY only selects between them; this is not done yet. |
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone 98,300 cells in a generic mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
-| single-line mix with longer `COMP` latency | the B-slot budget case of the design review (single-line writes with a longer `COMP` latency) has no run yet. |
 | CI time | on this 8-core machine, shared with other jobs (load average 22 to 27), `.ci/run` on a fresh clone with an empty HOME took 6 minutes for lint and elaboration and 39 minutes for the proofs, tests and coverage (17 minutes of it compiling the eight testbench builds, 17 minutes in pytest with 147 passed and 1 known issue). Its mutant stage was stopped before it finished, and `make mutants` alone took 46 minutes, so CI takes about 91 minutes here, over the half-hour aim. No unloaded or 2-core run has been timed. |
 | unhit cover properties | three cover properties of the RTL outside the test plan are never hit: `agl_csr.c_status_clear_race`, `agl_err_log.c_push_pop_full` and `agl_fab_engine.c_crd_return_blocks_wreq`. |
 | coverage holes | the unhit lines left are constant functions that Verilator folds at build time (`agl_pick_lowest.sv`, `agl_line_cam.sv`), the read-during-write case of the RAM model, and short arms in the snoop decision, the commit select, the retry tree and the burst splitter; `build/coverage/holes.txt` lists them. |
 | B-slot count checked only in the proof | `agl_b_slots` checks in simulation that a slot is not handed out while open and that a B leaves only from an open slot, but the free-plus-taken count of its ring is checked only in the formal harness, not by a concurrent assertion in the module. |
 | protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
 | one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
+| snoop proofs bounded | one live grant per line is proved on a four-record snoop unit only to depth 16, and the snoop answer bound only to depth 13 on the decision stage alone (the two lookup cycles ahead of it have no stall and are not part of the proof). Unbounded runs with abc pdr did not finish in about 20 minutes (one grant per line) and 10 minutes (answer bound). |
+| head answered `CANCELLED` while merging | a strict head whose `GRANT_DATA` merge is still in progress (two cycles) is not eligible in the ordering engine, so a snoop in that window is answered `CANCELLED`. The head-protection assertion leaves that window out. |
+| grant carried by the snoop query | the ordering engine's own proof and unit bench tie the new query-grant input to zero, so only the snoop unit bench and the top-level tests drive it. |
+| reads across two windows | `test_read_waits_across_two_windows` and `test_read_waits_across_two_clears` (reduced and full size) fail on the single-window RTL. A read stamped in a cleared window that is still held at the gate when a second window opens, or after a second clear, is answered OKAY. |
+| failure right after a clear | when the first strict write after a clear fails (by `ERROR` or a timeout), the bridge reopens the cleared window instead of opening one at that write's number. CONTAIN_FIRST keeps the old first number, and a read stamped in the cleared window but accepted after the clear is answered SLVERR. `test_error_right_after_clear`, `test_timeout_right_after_clear`, `test_timeout_after_contain_clear` and `test_fault_mix` seed 51 fail on it, while `test_error_after_clear_and_write` (one good strict write between) passes. |
+| fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear, and puts every injected fault on a line of its own, so a clear in the cycle of an AW, a fault on a contained line and a second window under waiting reads are left to the directed tests. |
+| read held across three clears | `test_read_held_across_three_clears` fails. Each strict write that fails right after a clear reopens the cleared window (CONTAIN_FIRST reads 3 where 11, 13 and 14 are expected), so read D, stamped 13 and accepted after the third clear, is answered SLVERR where the window rule needs OKAY. |
+| sequence wrap under a waiting read | `test_read_waits_across_sequence_wrap` fails. Reads stamped 2 wait at the gate while 32,769 strict writes commit, then a strict write fails, and the read engine's `a_gate_ordered` assertion fires as R resumes. Strict numbers are compared modulo 2^16, and the specification does not bound how far the committed sequence may run ahead of a waiting read. |
+| failure rules missing from the specification | section 8.3 does not say what a failure while a window is open does, or an `ERROR` that reaches a line of a window after its clear. `test_failure_while_window_open` and `test_error_after_clear` test the rule that such a failure opens no window and that a clear closes every open window. Both pass. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
+| layout of the units | `make pnr` has passed for `agl_csr` only. `agl_merge` was started and has no result yet, and `agl_wr_order`, `agl_fab_engine`, `agl_axi_front`, `agl_rd_engine`, `agl_snoop_hazard` and `agl_line_buffer` have not been run. The synthesis-only pass (`make pnr-synth`) has run for all eight. |
+| layout port budgets | each unit is laid out alone with half-cycle budgets on its ports, so a path that crosses units is timed in two halves and the wires between units are not seen. The top itself is not laid out. |
+| pin-heavy units | the fabric engine, read engine and data buffers have 2,700 to 3,150 port bits on dies sized for 40% utilization. Pin placement on every edge track is allowed for them, and it is not known yet whether they route. |
+| netlist simulation coverage | `make gls` runs the netlist before placement, without delays, at the layout sizes, with two directed tests and the reset check. It is outside CI and takes about 12 minutes with the netlist built. |
