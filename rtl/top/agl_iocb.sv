@@ -157,6 +157,7 @@ module agl_iocb
   order_stamp_t order_stamp;
   seq_t         commit_seq;
   contain_t     contain;
+  logic         ar_block_next;
 
   // tracker and record pools
   logic         trk_avail;
@@ -449,6 +450,9 @@ module agl_iocb
   // Read engine
   // ==========================================================================
 
+  // A clear that closes a window blocks AR in the next cycle
+  assign ar_block_next = cfg.quiesce_next || (cfg.contain_clear && contain.open);
+
   agl_rd_engine #(
     .RD_TRACKERS(RD_TRACKERS),
     .AR_QUEUE   (AR_QUEUE)
@@ -473,7 +477,7 @@ module agl_iocb
     .s_axi_rlast_o   (s_axi_rlast_o),
     .s_axi_rvalid_o  (s_axi_rvalid_o),
     .s_axi_rready_i  (s_axi_rready_i),
-    .ar_block_next_i (cfg.quiesce_next),
+    .ar_block_next_i (ar_block_next),
     .order_stamp_i   (order_stamp),
     .commit_seq_i    (commit_seq),
     .contain_i       (contain),

@@ -54,7 +54,7 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbenches for one bridge and for two bridges on one home, home node models, reference model and tests |
 | `dv/unit/` | unit testbenches of the ordering engine, read reorder buffer and snoop unit |
 | `dv/protocol/` | Murphi models of the fabric protocol and of the hazard pipeline |
-| `dv/formal/` | SymbiYosys proofs of the ordering engine, the index pool, the B-slot ring and the snoop unit |
+| `dv/formal/` | SymbiYosys proofs of the ordering engine, the index pool, the B-slot ring, the snoop unit and the read reorder buffer |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
 | `dv/coverage/` | coverage report, exclusions with their reasons, test plan cover points and their bind module |
 | `doc/` | specification and design review |
@@ -83,13 +83,13 @@ the names of any other tool that is missing.
 | `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets | yes |
 | `make test` | compiles every testbench build in parallel, then runs the unit and top-level tests, directed and random on fixed seeds, and the performance targets, on `JOBS` workers (default: one per core). Every build carries line, branch and cover-point coverage | yes |
 | `make coverage` | merges the coverage of the last test run with `verilator_coverage` and prints line and branch coverage of `rtl/` per unit and in total, and the test plan cover points. It fails below 90% lines or branches, or while a cover point is unhit. Exclusions are listed in `dv/coverage/exclusions.tsv` and cover points in `dv/coverage/cover_points.tsv`. Run alone, it runs the tests first | yes |
-| `make formal` | SymbiYosys proofs of a four-entry ordering engine, the index pool, the B-slot ring and a four-record snoop unit; every task must end PASS, so an undecided proof fails | yes |
+| `make formal` | SymbiYosys proofs of a four-entry ordering engine, the index pool, the B-slot ring a four-record snoop unit and a four-tracker read reorder buffer; every task must end PASS, so an undecided proof fails | yes |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy, builds it at reduced sizes and runs its catching test, in parallel; fails on a survivor without a waiver, a row that does not build or whose line is gone, a crash or a time-out | yes |
 | `make model` | rumur on the protocol models | no |
 | `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count | no |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 | no |
 | `make synth-reduced` | the same at reduced sizes | no |
-| `make regress` | random top-level tests on 50 seeds per reduced-size build | no |
+| `make regress` | `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` on seeds 1001 to 1050 on each of the small, small_no_merge and small_no_relaxed builds, 450 runs in 1 h 41 min with 3 workers: 392 pass and 58 fail, all of them `test_fault_mix`. 52 fail on the reopened window after a clear (known issues), 1 on the ordering-engine assertion `a_merge_done_expected` (small, seed 1015), and 5 on an AW count error of the test itself, fixed during the run (4 of them pass on a rerun, the fifth fails on the reopened window). `test_fault_mix` changed twice during the run (the AW count fix, then reset ahead of a pending clear), so its seeds did not all run the same revision | no |
 | `make pnr` | layout of each unit at the layout sizes, checked for routing, DRC and slack at both corners; `PNR_UNITS` picks units | no |
 | `make pnr-synth` | synthesis only of each unit at the layout sizes, for cell counts | no |
 | `make gls` | synthesis of the top at the layout sizes and simulation of its netlist in Icarus | no |
@@ -121,8 +121,8 @@ Other results are listed below.
 
 | Check | Result |
 |---|---|
-| `make model` | four runs pass: snoop configuration 130,007 states in 9 s, retry configuration 1,343,434 states in 113 s, fault configuration 885,858 states in 57 s, pipeline model 42,352 states in 3 s |
-| `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached Snoop unit at four line records: no two records of one line requesting, retried, granted or committed without `COMP` at once, no counterexample to depth 16 (abc bmc3, bounded); 6 cover points reached. Snoop decision stage at four answer slots: every decided snoop answered within 9 cycles while RSP.S has a credit and the ordering engine retires a forced or busy tracker within 4 cycles, no counterexample to depth 13 (abc bmc3, bounded). Adding the two lookup cycles and the port registers, by reasoning and not by proof, gives at most 14 cycles from SNP to `SNP_RSP` for a snoop that finds a free slot |
+| `make model` | eight runs pass: snoop configuration 130,007 states in 20 s, retry configuration 1,343,434 states in 124 s, fault configuration 917,584 states in 293 s, two-window containment configuration 458,662 states in 70 s, phantom-owner read configuration 500,527 states in 88 s, read under resource shortage 177,958 states in 92 s, faulted partial write 39,623 states in 9 s, pipeline model 42,352 states in 13 s (load average about 20 on 8 cores, about 10 for the retry configuration) |
+| `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached Snoop unit at four line records: no two records of one line requesting, retried, granted or committed without `COMP` at once, no counterexample to depth 16 (abc bmc3, bounded); 6 cover points reached. Snoop decision stage at four answer slots: every decided snoop answered within 9 cycles while RSP.S has a credit and the ordering engine retires a forced or busy tracker within 4 cycles, no counterexample to depth 13 (abc bmc3, bounded). Adding the two lookup cycles and the port registers, by reasoning and not by proof, gives at most 14 cycles from SNP to `SNP_RSP` for a snoop that finds a free slot Read reorder buffer with two ID lists, bursts of up to two lines and lines of up to two beats: at four trackers every delivered line was appended, has arrived, is delivered once and in the order of its ID list, proved unbounded (abc pdr, 115 s); at two trackers an arrived list head is delivered within 6 cycles in which RREADY is high, proved unbounded (5 fails); 5 cover points reached |
 | `make coverage` | 109 runs merged: 98.6% of lines (1,934 of 1,961) and 98.3% of branches (562 of 572) of `rtl/`, 78 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 92.8% and 97.8%, control 100% and 100%, fabric 99.1% and 96.1%, front end 99.5% and 97.6%, merge 100% and 100%, ordering 99.2% and 98.9%, packages 100% (no branches), read 100% and 100%, snoop 97.2% and 97.3%, top 100% (no branches). All 18 test plan cover points are hit. Measured on a revision before the latest front-end, ordering and snoop changes |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
 | `make mutants` | 30 one-line faults (deliberate test bugs on copies), each built at reduced sizes and run against its catching test: 29 killed, 1 survivor waived as equivalent (M03, a reset value that is overwritten before any read). M09 left the table because the age matrix rework removed its line, and M34 was drawn in its place. The whole table took 46 minutes on a shared machine (load average about 22), 102 minutes of CPU. After later changes to the ordering engine and the snoop decision, their nine rows were run again on the newer revision, as was M30, which the first run had recorded as a crash because the runner did not yet read a PSLVERR check as a check. `dv/mutants/mutants.tsv` names each catching test |
@@ -210,17 +210,19 @@ marked in the runners' known-issue lists.
 | unhit cover properties | three cover properties of the RTL outside the test plan are never hit: `agl_csr.c_status_clear_race`, `agl_err_log.c_push_pop_full` and `agl_fab_engine.c_crd_return_blocks_wreq`. |
 | coverage holes | the unhit lines left are constant functions that Verilator folds at build time (`agl_pick_lowest.sv`, `agl_line_cam.sv`), the read-during-write case of the RAM model, and short arms in the snoop decision, the commit select, the retry tree and the burst splitter; `build/coverage/holes.txt` lists them. |
 | B-slot count checked only in the proof | `agl_b_slots` checks in simulation that a slot is not handed out while open and that a B leaves only from an open slot, but the free-plus-taken count of its ring is checked only in the formal harness, not by a concurrent assertion in the module. |
-| protocol model gaps | no configuration checks a read together with a phantom owner, a read under grant-resource shortage, or a partial write with a fault. |
-| one containment window | a read stamped in an old window that still waits at the gate when a second window opens is answered OKAY. The 1-bit epoch also aliases for an AR that waits across two clears. |
+| protocol model gaps | no configuration checks a read together with a partial write and a fault, a phantom agent together with any fault, or two reads, so the AR hold after a containment clear and the two closed windows that the read gate keeps are not model-checked. |
+| `make model` times under load | at a load average of about 20 on 8 cores the retry configuration was stopped at 300 s twice while proving that the drained state stays reachable, and the fault configuration took 293 s. The retry configuration passed in 124 s at a load of about 10. On a busy machine both can reach the five-minute limit. |
 | snoop proofs bounded | one live grant per line is proved on a four-record snoop unit only to depth 16, and the snoop answer bound only to depth 13 on the decision stage alone (the two lookup cycles ahead of it have no stall and are not part of the proof). Unbounded runs with abc pdr did not finish in about 20 minutes (one grant per line) and 10 minutes (answer bound). |
 | head answered `CANCELLED` while merging | a strict head whose `GRANT_DATA` merge is still in progress (two cycles) is not eligible in the ordering engine, so a snoop in that window is answered `CANCELLED`. The head-protection assertion leaves that window out. |
 | grant carried by the snoop query | the ordering engine's own proof and unit bench tie the new query-grant input to zero, so only the snoop unit bench and the top-level tests drive it. |
 | reads across two windows | `test_read_waits_across_two_windows` and `test_read_waits_across_two_clears` (reduced and full size) fail on the single-window RTL. A read stamped in a cleared window that is still held at the gate when a second window opens, or after a second clear, is answered OKAY. |
 | failure right after a clear | when the first strict write after a clear fails (by `ERROR` or a timeout), the bridge reopens the cleared window instead of opening one at that write's number. CONTAIN_FIRST keeps the old first number, and a read stamped in the cleared window but accepted after the clear is answered SLVERR. `test_error_right_after_clear`, `test_timeout_right_after_clear`, `test_timeout_after_contain_clear` and `test_fault_mix` seed 51 fail on it, while `test_error_after_clear_and_write` (one good strict write between) passes. |
+| merge assertion in the fault mix | `test_fault_mix` seed 1015 on the small build stops on the ordering-engine assertion `a_merge_done_expected` about three cycles after a strict partial line gets its third `GRANT_DATA`, each earlier grant having been cancelled by a snoop while an older strict write waited. `test_partial_regranted_after_snoops` and `test_contain_meets_merge` do not reproduce it, so the case is not reduced yet. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear, and puts every injected fault on a line of its own, so a clear in the cycle of an AW, a fault on a contained line and a second window under waiting reads are left to the directed tests. |
 | read held across three clears | `test_read_held_across_three_clears` fails. Each strict write that fails right after a clear reopens the cleared window (CONTAIN_FIRST reads 3 where 11, 13 and 14 are expected), so read D, stamped 13 and accepted after the third clear, is answered SLVERR where the window rule needs OKAY. |
 | sequence wrap under a waiting read | `test_read_waits_across_sequence_wrap` fails. Reads stamped 2 wait at the gate while 32,769 strict writes commit, then a strict write fails, and the read engine's `a_gate_ordered` assertion fires as R resumes. Strict numbers are compared modulo 2^16, and the specification does not bound how far the committed sequence may run ahead of a waiting read. |
 | failure rules missing from the specification | section 8.3 does not say what a failure while a window is open does, or an `ERROR` that reaches a line of a window after its clear. `test_failure_while_window_open` and `test_error_after_clear` test the rule that such a failure opens no window and that a clear closes every open window. Both pass. |
+| reorder buffer bound at four trackers | the delivery bound is proved only at two trackers. At four trackers abc pdr did not settle it in the runs made (the longest about 30 minutes), so `make formal` leaves that size out. The same bound, with a limit for full-size bursts, is checked as concurrent SVA in every simulation. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock; the testbench checks outputs from the second edge. |
 | layout of the units | `make pnr` has passed for `agl_csr` only. `agl_merge` was started and has no result yet, and `agl_wr_order`, `agl_fab_engine`, `agl_axi_front`, `agl_rd_engine`, `agl_snoop_hazard` and `agl_line_buffer` have not been run. The synthesis-only pass (`make pnr-synth`) has run for all eight. |
 | layout port budgets | each unit is laid out alone with half-cycle budgets on its ports, so a path that crosses units is timed in two halves and the wires between units are not seen. The top itself is not laid out. |
