@@ -125,7 +125,7 @@ Other results are listed below.
 | `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached Snoop unit at four line records: no two records of one line requesting, retried, granted or committed without `COMP` at once, no counterexample to depth 16 (abc bmc3, bounded); 6 cover points reached. Snoop decision stage at four answer slots: every decided snoop answered within 9 cycles while RSP.S has a credit and the ordering engine retires a forced or busy tracker within 4 cycles, no counterexample to depth 13 (abc bmc3, bounded). Adding the two lookup cycles and the port registers, by reasoning and not by proof, gives at most 14 cycles from SNP to `SNP_RSP` for a snoop that finds a free slot Read reorder buffer with two ID lists, bursts of up to two lines and lines of up to two beats: at four trackers every delivered line was appended, has arrived, is delivered once and in the order of its ID list, proved unbounded (abc pdr, 115 s); at two trackers an arrived list head is delivered within 6 cycles in which RREADY is high, proved unbounded (5 fails); 5 cover points reached |
 | `make coverage` | 109 runs merged: 98.6% of lines (1,934 of 1,961) and 98.3% of branches (562 of 572) of `rtl/`, 78 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 92.8% and 97.8%, control 100% and 100%, fabric 99.1% and 96.1%, front end 99.5% and 97.6%, merge 100% and 100%, ordering 99.2% and 98.9%, packages 100% (no branches), read 100% and 100%, snoop 97.2% and 97.3%, top 100% (no branches). All 18 test plan cover points are hit. Measured on a revision before the latest front-end, ordering and snoop changes |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
-| `make mutants` | 30 one-line faults (deliberate test bugs on copies), each built at reduced sizes and run against its catching test: 29 killed, 1 survivor waived as equivalent (M03, a reset value that is overwritten before any read). M09 left the table because the age matrix rework removed its line, and M34 was drawn in its place. The whole table took 46 minutes on a shared machine (load average about 22), 102 minutes of CPU. After later changes to the ordering engine and the snoop decision, their nine rows were run again on the newer revision, as was M30, which the first run had recorded as a crash because the runner did not yet read a PSLVERR check as a check. `dv/mutants/mutants.tsv` names each catching test |
+| `make mutants` | 30 one-line faults (deliberate test bugs on copies), each built at reduced sizes and run against its catching test: 29 killed, 1 survivor waived as equivalent (M03, a reset value that is overwritten before any read). M09 left the table because the age matrix rework removed its line, and M34 was drawn in its place. The whole table took 46 minutes on a shared machine (load average about 22), 102 minutes of CPU. After later changes to the ordering engine, the snoop decision and the read engine, their fourteen rows were run again on the newer revisions and all were killed, as was M30, which the first run had recorded as a crash because the runner did not yet read a PSLVERR check as a check. `dv/mutants/mutants.tsv` names each catching test |
 | `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
 | `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
 
