@@ -2,6 +2,7 @@
 # test_top.py : pytest runner for the top-level cocotb tests
 # ============================================================================
 
+import fcntl
 import functools
 import json
 import os
@@ -18,12 +19,21 @@ ROOT = Path(__file__).resolve().parents[2]
 TB_DIR = ROOT / "dv" / "tb"
 TEST_DIR = ROOT / "dv" / "tests"
 BUILD_DIR = ROOT / "build" / "dv"
+COVER_BIND = ROOT / "dv" / "coverage" / "agl_iocb_cover.sv"
 
 # RTL may be taken from another tree (a snapshot of a commit, for example)
 RTL_ROOT = Path(os.environ.get("AGL_RTL_ROOT", ROOT))
 
-# The machine is shared, so builds stay at two jobs
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+# Compile jobs per build, two unless the caller has room for more
+BUILD_JOBS = int(os.environ.get("AGL_BUILD_JOBS", "2"))
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+# Line and cover-point coverage, written per run beside its log
+COVERAGE = os.environ.get("AGL_COVERAGE", "0") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# C++ optimisation; the mutant runner compiles at -O0 because its runs are short
+CXX_OPT = os.environ.get("AGL_CXX_OPT", "")
 
 # ============================================================================
 # Builds
@@ -42,6 +52,17 @@ BUILDS = {
 
 # Builds whose top is the two-bridge wrapper
 TWO_BRIDGE = {"small_two"}
+
+# Every directed test runs at reduced sizes. These also run at full size, as
+# a sweep of sizes, bursts, backpressure and snoops over the full index widths.
+FULL_SIZE_DIRECTED = (
+    "test_axsize_sweep",
+    "test_bursts_4k",
+    "test_same_line_chain",
+    "test_response_order_with_backpressure",
+    "test_snoop_same_cycle_as_grant",
+    "test_read_behind_strict_under_snoops",
+)
 
 # ============================================================================
 # Tests
@@ -76,7 +97,7 @@ DIRECTED = [
 ]
 
 CASES = (
-    [("tb_directed", name, "default", 1) for name in DIRECTED]
+    [("tb_directed", name, "default", 1) for name in DIRECTED if name in FULL_SIZE_DIRECTED]
     + [("tb_directed", name, "small", 4) for name in DIRECTED]
     + [("tb_directed", name, "small_no_merge", 2) for name in
        ("test_strobe_patterns", "test_axsize_sweep", "test_same_line_chain", "test_read_behind_strict_write",
@@ -175,6 +196,31 @@ def file_list(path):
     return files
 
 
+def build_dir(name):
+    return BUILD_DIR / (f"{name}-cov" if COVERAGE else name)
+
+
+class BuildLock:
+    """Holds one build folder while it is checked and built.
+
+    pytest-xdist workers and parallel make jobs share builds, and a Verilator
+    build must never be written by two processes at once.
+    """
+
+    def __init__(self, folder):
+        self.path = folder.parent / f"{folder.name}.lock"
+
+    def __enter__(self):
+        self.path.parent.mkdir(parents=True, exist_ok=True)
+        self.handle = self.path.open("w")
+        fcntl.flock(self.handle, fcntl.LOCK_EX)
+        return self
+
+    def __exit__(self, *exc):
+        fcntl.flock(self.handle, fcntl.LOCK_UN)
+        self.handle.close()
+
+
 def toplevel(name):
     return "agl_iocb_tb2" if name in TWO_BRIDGE else "agl_iocb_tb"
 
@@ -190,17 +236,13 @@ def wrappers(name):
 def build(name):
     os.environ["AGL_ROOT"] = str(RTL_ROOT)
     runner = get_runner("verilator")
-    sources = file_list(RTL_ROOT / "rtl" / "agl_iocb.f") + wrappers(name)
-    binary = BUILD_DIR / name / toplevel(name)
-    stamp = BUILD_DIR / name / "sources.txt"
+    testbench = wrappers(name) + ([COVER_BIND] if COVERAGE else [])
+    sources = file_list(RTL_ROOT / "rtl" / "agl_iocb.f") + testbench
+    folder = build_dir(name)
+    binary = folder / toplevel(name)
+    stamp = folder / "sources.txt"
     listing = "\n".join(f"{path} {path.stat().st_mtime_ns}" for path in sources)
-    listing += f"\nwaves {os.environ.get('WAVES', '0')}\n"
-    if binary.exists() and stamp.exists() and stamp.read_text() == listing:
-        # runner.test() needs the source lists that runner.build() would have set
-        runner._set_verilog_sources(wrappers(name))
-        runner._set_vhdl_sources([])
-        runner._set_sources([])
-        return runner
+    listing += f"\nwaves {os.environ.get('WAVES', '0')}\ncoverage {int(COVERAGE)}\ncxx {CXX_OPT}\n"
     build_args = [
         "--assert",
         "--x-initial", "unique",
@@ -208,19 +250,36 @@ def build(name):
         "-Wno-fatal",
         "-f", str(RTL_ROOT / "rtl" / "agl_iocb.f"),
     ]
+    if COVERAGE:
+        build_args += COVERAGE_ARGS
+    if CXX_OPT:
+        build_args += ["-CFLAGS", CXX_OPT]
     if os.environ.get("WAVES") == "1":
         build_args += ["--trace-depth", "1"]
-    runner.build(
-        sources=wrappers(name),
-        hdl_toplevel=toplevel(name),
-        build_args=build_args,
-        parameters=BUILDS[name],
-        build_dir=BUILD_DIR / name,
-        timescale=("1ns", "1ps"),
-        log_file=BUILD_DIR / f"{name}.build.log",
-    )
-    stamp.write_text(listing)
+    with BuildLock(folder):
+        if binary.exists() and stamp.exists() and stamp.read_text() == listing:
+            # runner.test() needs the source lists that runner.build() would have set
+            runner._set_verilog_sources(testbench)
+            runner._set_vhdl_sources([])
+            runner._set_sources([])
+            return runner
+        if stamp.exists():
+            stamp.unlink()
+        runner.build(
+            sources=testbench,
+            hdl_toplevel=toplevel(name),
+            build_args=build_args,
+            parameters=BUILDS[name],
+            build_dir=folder,
+            timescale=("1ns", "1ps"),
+            log_file=folder.parent / f"{folder.name}.build.log",
+        )
+        stamp.write_text(listing)
     return runner
+
+
+def needed_builds():
+    return sorted({case[2] for case in CASES})
 
 
 def run(module, testcase, build_name, seed):
@@ -232,10 +291,16 @@ def run(module, testcase, build_name, seed):
 
     # The simulator inherits this process's copy, which another runner may have set
     os.environ["AGL_BUILD_PARAMS"] = json.dumps(params)
-    test_dir = BUILD_DIR / build_name / "runs" / f"{testcase}_{seed}"
+    folder = build_dir(build_name)
+    test_dir = folder / "runs" / f"{testcase}_{seed}"
     results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+    coverage = test_dir / "coverage.dat"
+    for stale in (results, coverage):
+        if stale.exists():
+            stale.unlink()
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        plusargs.append(f"+verilator+coverage+file+{coverage}")
     try:
         runner.test(
             test_module=module,
@@ -243,7 +308,7 @@ def run(module, testcase, build_name, seed):
             hdl_toplevel_lang="verilog",
             testcase=testcase,
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             extra_env={
                 "AGL_MERGE_EN": str(params["MERGE_EN"]),
                 "AGL_RELAXED_EN": str(params["RELAXED_EN"]),
@@ -251,7 +316,7 @@ def run(module, testcase, build_name, seed):
                 "AGL_TRACE": os.environ.get("AGL_TRACE", "0"),
                 "AGL_BUILD_PARAMS": json.dumps(params),
             },
-            build_dir=BUILD_DIR / build_name,
+            build_dir=folder,
             test_dir=test_dir,
             results_xml=str(results),
             log_file=test_dir / "sim.log",

@@ -56,6 +56,7 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 | `dv/protocol/` | Murphi models of the fabric protocol and of the hazard pipeline |
 | `dv/formal/` | SymbiYosys proofs of the ordering engine, the index pool, the B-slot ring, the snoop unit and the read reorder buffer |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied to copies only) and its runner |
+| `dv/coverage/` | coverage report, exclusions with their reasons, test plan cover points and their bind module |
 | `doc/` | specification and design review |
 | `dv/gls/` | netlist simulation: register-file model, sized shell around the netlist, reset testbench and runner |
 | `syn/` | OpenROAD flow configuration, constraints, pre-placement report and elaboration checks |
@@ -63,25 +64,45 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
 
 ## Building and testing
 
-The test command is `make lint elab test`, which CI runs through `.ci/run`.
-Verilator 5.052, slang, Yosys and Python 3 with the packages in
-`dv/requirements.txt` are needed.
+The test command is the three lines below, which CI runs through `.ci/run`.
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the default, no-merge and no-relaxed builds; waivers in `rtl/agl_iocb.vlt` |
-| `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets |
-| `make test` | unit and top-level tests, directed and random on fixed seeds, and the performance targets |
-| `make model` | rumur on the protocol models (outside CI) |
-| `make formal` | SymbiYosys proofs of a four-entry ordering engine, the index pool, the B-slot ring a four-record snoop unit and a four-tracker read reorder buffer (outside CI) |
-| `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count (outside CI) |
-| `make mutants` | runs the mutant table (outside CI) |
-| `make regress` | `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` on seeds 1001 to 1050 on each of the small, small_no_merge and small_no_relaxed builds, 450 runs in 1 h 41 min with 3 workers: 392 pass and 58 fail, all of them `test_fault_mix`. 52 fail on the reopened window after a clear (known issues), 1 on the ordering-engine assertion `a_merge_done_expected` (small, seed 1015), and 5 on an AW count error of the test itself, fixed during the run (4 of them pass on a rerun, the fifth fails on the reopened window). `test_fault_mix` changed twice during the run (the AW count fix, then reset ahead of a pending clear), so its seeds did not all run the same revision |
-| `make synth` | OpenROAD flow synthesis of the full-size build on ASAP7, unit by unit, with cells, area, flops, output drivers and pre-placement slow-corner timing per unit (outside CI) |
-| `make synth-reduced` | the same at reduced sizes (outside CI) |
-| `make pnr` | layout of each unit at the layout sizes, checked for routing, DRC and slack at both corners (outside CI); `PNR_UNITS` picks units |
-| `make pnr-synth` | synthesis only of each unit at the layout sizes, for cell counts (outside CI) |
-| `make gls` | synthesis of the top at the layout sizes and simulation of its netlist in Icarus (outside CI) |
+```
+make -j3 lint elab
+make -k -j2 -Otarget formal test coverage
+make mutants
+```
+
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices,
+boolector and abc, and Python 3 with the packages in `dv/requirements.txt`
+are needed. `.ci/run` installs make and the Python packages, and stops with
+the names of any other tool that is missing.
+
+| Target | What it does | In CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default, no-merge and no-relaxed builds; waivers in `rtl/agl_iocb.vlt` | yes |
+| `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets | yes |
+| `make test` | compiles every testbench build in parallel, then runs the unit and top-level tests, directed and random on fixed seeds, and the performance targets, on `JOBS` workers (default: one per core). Every build carries line, branch and cover-point coverage | yes |
+| `make coverage` | merges the coverage of the last test run with `verilator_coverage` and prints line and branch coverage of `rtl/` per unit and in total, and the test plan cover points. It fails below 90% lines or branches, or while a cover point is unhit. Exclusions are listed in `dv/coverage/exclusions.tsv` and cover points in `dv/coverage/cover_points.tsv`. Run alone, it runs the tests first | yes |
+| `make formal` | SymbiYosys proofs of a four-entry ordering engine, the index pool, the B-slot ring a four-record snoop unit and a four-tracker read reorder buffer; every task must end PASS, so an undecided proof fails | yes |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy, builds it at reduced sizes and runs its catching test, in parallel; fails on a survivor without a waiver, a row that does not build or whose line is gone, a crash or a time-out | yes |
+| `make model` | rumur on the protocol models | no |
+| `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count | no |
+| `make synth` | OpenROAD flow synthesis and pre-placement timing of the full-size build on ASAP7 | no |
+| `make synth-reduced` | the same at reduced sizes | no |
+| `make regress` | `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` on seeds 1001 to 1050 on each of the small, small_no_merge and small_no_relaxed builds, 450 runs in 1 h 41 min with 3 workers: 392 pass and 58 fail, all of them `test_fault_mix`. 52 fail on the reopened window after a clear (known issues), 1 on the ordering-engine assertion `a_merge_done_expected` (small, seed 1015), and 5 on an AW count error of the test itself, fixed during the run (4 of them pass on a rerun, the fifth fails on the reopened window). `test_fault_mix` changed twice during the run (the AW count fix, then reset ahead of a pending clear), so its seeds did not all run the same revision | no |
+| `make pnr` | layout of each unit at the layout sizes, checked for routing, DRC and slack at both corners; `PNR_UNITS` picks units | no |
+| `make pnr-synth` | synthesis only of each unit at the layout sizes, for cell counts | no |
+| `make gls` | synthesis of the top at the layout sizes and simulation of its netlist in Icarus | no |
+
+Most top-level tests run on reduced sizes (32 write and read trackers, 64
+records, 64 B slots, 32-entry AR queue). The performance targets, one random
+run, a sweep of six directed tests and three control tests run at full size.
+Verilator counts statement blocks and branch arms, so a continuous assignment
+has no line of its own in the coverage figures. The specification lists no
+cover points of its own, so a test plan case has one only where its stimulus
+names an event that the RTL or the fabric ports show. 13 cases have one or
+more, bound in from `dv/coverage/agl_iocb_cover.sv` or taken from the cover
+properties of the RTL.
 
 ## Measured results
 
@@ -102,10 +123,8 @@ Other results are listed below.
 |---|---|
 | `make model` | eight runs pass: snoop configuration 130,007 states in 20 s, retry configuration 1,343,434 states in 124 s, fault configuration 917,584 states in 293 s, two-window containment configuration 458,662 states in 70 s, phantom-owner read configuration 500,527 states in 88 s, read under resource shortage 177,958 states in 92 s, faulted partial write 39,623 states in 9 s, pipeline model 42,352 states in 13 s (load average about 20 on 8 cores, about 10 for the retry configuration) |
 | `make formal` | every proof below is unbounded (abc pdr), and the run took 8 min 11 s on a shared machine. Ordering engine at four trackers: exactly-once in-order commit, and a granted head with DAT.O credit retires within 7 cycles; 10 cover points reached. Index pool (`agl_free_list`, which holds the write trackers, line records and read trackers) at 4 and 8 entries, and the B-slot ring at 4 slots: no index is handed out twice without a return, every returned index was taken, free plus taken entries stay constant, and an allocation succeeds whenever an entry is free, given that users pop only an offered index and return only a taken one; 5 cover points reached Snoop unit at four line records: no two records of one line requesting, retried, granted or committed without `COMP` at once, no counterexample to depth 16 (abc bmc3, bounded); 6 cover points reached. Snoop decision stage at four answer slots: every decided snoop answered within 9 cycles while RSP.S has a credit and the ordering engine retires a forced or busy tracker within 4 cycles, no counterexample to depth 13 (abc bmc3, bounded). Adding the two lookup cycles and the port registers, by reasoning and not by proof, gives at most 14 cycles from SNP to `SNP_RSP` for a snoop that finds a free slot Read reorder buffer with two ID lists, bursts of up to two lines and lines of up to two beats: at four trackers every delivered line was appended, has arrived, is delivered once and in the order of its ID list, proved unbounded (abc pdr, 115 s); at two trackers an arrived list head is delivered within 6 cycles in which RREADY is high, proved unbounded (5 fails); 5 cover points reached |
+| `make coverage` | 109 runs merged: 98.6% of lines (1,934 of 1,961) and 98.3% of branches (562 of 572) of `rtl/`, 78 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 92.8% and 97.8%, control 100% and 100%, fabric 99.1% and 96.1%, front end 99.5% and 97.6%, merge 100% and 100%, ordering 99.2% and 98.9%, packages 100% (no branches), read 100% and 100%, snoop 97.2% and 97.3%, top 100% (no branches). All 18 test plan cover points are hit. Measured on a revision before the latest front-end, ordering and snoop changes |
 | `make age-area` | age matrix alone at 128 entries, generic mapping: 98,300 cells, of which 8,128 flops and 90,172 gates. The same command on the revision that kept both triangles and a second pick port gave 180,989 cells, of which 16,384 flops and 164,605 gates |
-| `make mutants` | 30 one-line faults (deliberate test bugs on copies): 29 killed, 1 survivor waived as equivalent (a reset value that is overwritten before any read); the table in `dv/mutants/mutants.tsv` names each catching test |
-| `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue, each unit mapped as its own module with the flow's speed script: 225,277 cells, 34,942 um2 including 19 macros, 31,632 flops. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock) is +678 ps, and no data endpoint fails. Every output is driven by a flop. The units are listed in the next table. Synthesis took 39 minutes with a peak of 0.74 GB on a shared 8-core machine |
-| `make synth` | full size, each unit mapped as its own module with the flow's area script: 908,449 cells, 117,171 um2 including 19 macros, 99,492 flops. Worst setup slack on flop D pins and macro inputs at the slow corner before placement is +749 ps, and no data endpoint fails. Every output is driven by a flop. Per unit: front end +975 ps, ordering engine +881 ps, snoop unit +1,069 ps, read engine +1,112 ps, fabric engine +1,317 ps, merge +1,771 ps, buffers +1,580 ps, control +749 ps. Reading took 3 minutes and mapping 78 minutes, with a peak of 2.5 GB, on a shared 8-core machine |
 
 The per-unit figures of `make synth-reduced` are listed below. The top row
 holds the reset synchronizer and the glue outside the units.
@@ -122,6 +141,9 @@ holds the reset synchronizer and the glue outside the units.
 | control and status (`u_csr`) | 4,888 | 644 | 741 | 0 | +835 ps |
 | top | 1,530 | 136 | 2 | 0 | +2,475 ps |
 | design | 225,277 | 34,942 | 31,632 | 19 | +678 ps |
+| `make mutants` | 30 one-line faults (deliberate test bugs on copies), each built at reduced sizes and run against its catching test: 29 killed, 1 survivor waived as equivalent (M03, a reset value that is overwritten before any read). M09 left the table because the age matrix rework removed its line, and M34 was drawn in its place. The whole table took 46 minutes on a shared machine (load average about 22), 102 minutes of CPU. After later changes to the ordering engine, the snoop decision and the read engine, their fourteen rows were run again on the newer revisions and all were killed, as was M30, which the first run had recorded as a crash because the runner did not yet read a PSLVERR check as a check. `dv/mutants/mutants.tsv` names each catching test |
+| `make synth-reduced` | 32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue: 207,203 cells, 33,314 um2 including 19 macros. Worst setup slack on flop D pins and macro inputs at the slow corner before placement (2.604 ns clock): -838 ps in the front end (W acceptance counter), +515 ps ordering engine, +651 ps control, +848 ps read engine, +1,242 ps snoop unit, +1,330 ps fabric engine, +1,454 ps buffers, +1,593 ps merge. An earlier run on a previous revision gave +712 ps worst |
+| `make synth` | full size not finished: ABC mapping of about 873,000 gates ran for over 85 minutes and was stopped |
 
 ## Layout and netlist simulation
 
@@ -199,10 +221,10 @@ marked in the runners' known-issue lists.
 |---|---|
 | full-size mapping script | with the flow's speed script a full-size run spent over half an hour in ABC on its first four units and was stopped, so `make synth` uses the area script while `make synth-reduced` keeps the speed script. |
 | full size far past a single layout | the default build is several hundred thousand cells (age matrix alone 98,300 cells in a generic mapping), so `make pnr` must run at reduced sizes or unit by unit; it has not been run. |
-| CI time | `.ci/run` took 13.5 minutes on an 8-core machine (12.3 of them in `make test`, 165 passed and 1 known issue), over the ten-minute aim, and takes longer on 2 cores. |
+| CI time | on this 8-core machine, shared with other jobs (load average 22 to 27), `.ci/run` on a fresh clone with an empty HOME took 6 minutes for lint and elaboration and 39 minutes for the proofs, tests and coverage (17 minutes of it compiling the eight testbench builds, 17 minutes in pytest with 147 passed and 1 known issue). Its mutant stage was stopped before it finished, and `make mutants` alone took 46 minutes, so CI takes about 91 minutes here, over the half-hour aim. No unloaded or 2-core run has been timed. |
+| unhit cover properties | three cover properties of the RTL outside the test plan are never hit: `agl_csr.c_status_clear_race`, `agl_err_log.c_push_pop_full` and `agl_fab_engine.c_crd_return_blocks_wreq`. |
+| coverage holes | the unhit lines left are constant functions that Verilator folds at build time (`agl_pick_lowest.sv`, `agl_line_cam.sv`), the read-during-write case of the RAM model, and short arms in the snoop decision, the commit select, the retry tree and the burst splitter; `build/coverage/holes.txt` lists them. |
 | B-slot count checked only in the proof | `agl_b_slots` checks in simulation that a slot is not handed out while open and that a B leaves only from an open slot, but the free-plus-taken count of its ring is checked only in the formal harness, not by a concurrent assertion in the module. |
-| mutants not in CI | the table is run by `make mutants` outside CI (about 40 minutes here); no unit's share runs in `.ci/run` yet. |
-| coverage | the `coverage` target does not exist yet. |
 | protocol model gaps | no configuration checks a read together with a partial write and a fault, a phantom agent together with any fault, or two reads, so the AR hold after a containment clear and the two closed windows that the read gate keeps are not model-checked. |
 | `make model` times under load | at a load average of about 20 on 8 cores the retry configuration was stopped at 300 s twice while proving that the drained state stays reachable, and the fault configuration took 293 s. The retry configuration passed in 124 s at a load of about 10. On a busy machine both can reach the five-minute limit. |
 | snoop proofs bounded | one live grant per line is proved on a four-record snoop unit only to depth 16, and the snoop answer bound only to depth 13 on the decision stage alone (the two lookup cycles ahead of it have no stall and are not part of the proof). Unbounded runs with abc pdr did not finish in about 20 minutes (one grant per line) and 10 minutes (answer bound). |
