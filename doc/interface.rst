@@ -637,7 +637,10 @@ SNP arrival to ``SNP_RSP`` takes at most 16 cycles while DAT.O and RSP.S have
 credits.
 
 7. Ordering Where Requests Meet
-===============================
+===================================== =============================================================================
+window opening and clear in one cycle the clear finds no open window and changes nothing, and the window stays open
+===================================== =============================================================================
+===================================== =============================================================================
 
 The outcome wherever two requests can meet on one address or resource is
 listed below. Where the table says the order is free, the testbench must
@@ -724,8 +727,10 @@ see a later flag without the data it guards. A line fails when it gets
 failed line retires in order as the head, and the window opens at the
 committed strict sequence plus one in the cycle it retires. For a failed
 strict line this is its own number. A line that fails only because it lies in
-a window does not open one. A rejected burst does not open
-containment.
+a window does not open one. A failure while a window is open opens no new
+window, because the open window already covers every later strict line. A
+line of a closed window that fails on its own (by ``ERROR``, the retry limit or
+a timeout) opens none either. A rejected burst does not open containment.
 
 While the window is open, every strict line numbered at or above its first
 number retires failed with SLVERR when it reaches the head. A granted line
@@ -741,6 +746,8 @@ closes it at the strict sequence C of that cycle, which counts an AW accepted
 in the same cycle. Strict lines numbered up to C still retire failed, and
 later strict lines proceed. A clear that finds no window open changes
 nothing, and this includes a closed window whose lines are still retiring.
+A window that opens in the cycle a clear takes effect stays open, because the
+clear sees the window as it was at the start of that cycle.
 A later failure opens a new window at the committed strict sequence plus one,
 as above, even while lines of a closed window are still retiring. A strict
 line therefore fails when its number lies in any window, and a window's first
@@ -1005,7 +1012,9 @@ specification.
   it also gets ``ERROR``, passes the retry limit or times out. Its data was
   given up with that window, so strict lines accepted after the window's clear
   still proceed.
-* A request waiting for a credit grant does not age towards a timeout.
+* A request waiting for a credit grant does not age towards a timeout in the
+  model. The bridge keeps ageing it (section 8.2), so the model leaves out a
+  timeout during that wait.
 * The home may hold a request at the head of REQ.W or REQ.R while it waits for
   a snoop. It never holds DAT.O or RSP.S.
 * While any credit grant is owed, the home answers requests that are not
