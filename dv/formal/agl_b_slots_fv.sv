@@ -48,7 +48,7 @@ module agl_b_slots_fv
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .accept_i         (accept_i),
-      .accept_ok_o      (accept_ok),
+      .accept_ok_next_o (accept_ok),
       .alloc_i          (alloc_i),
       .alloc_id_i       (alloc_id_i),
       .alloc_avail_o    (alloc_avail),
