@@ -154,31 +154,12 @@ CASES += [("tb_review", name, "small", 61) for name in
            "test_failure_while_window_open", "test_error_after_clear")]
 
 # Failing cases that the project has accepted for now, each with its reason
-KNOWN_ISSUES = {}
-
-SINGLE_WINDOW = "fails on the single-window RTL"
-REOPENED = ("a failure of the first strict write after a clear reopens the cleared window, so "
-            "CONTAIN_FIRST keeps its first number and a read stamped in it but accepted after the clear fails")
-KNOWN_ISSUES.update({f"{name}-{build_name}-55": SINGLE_WINDOW for build_name in ("small", "default")
-                     for name in ("test_read_waits_across_two_windows", "test_read_waits_across_two_clears")})
-KNOWN_ISSUES.update({
-    "test_timeout_after_contain_clear-small-54": REOPENED,
-    "test_fault_mix-small-51": REOPENED,
-    "test_fault_mix-small-1007": REOPENED,
-    "test_fault_mix-small-1010": REOPENED,
-    "test_fault_mix-small-1015": ("RTL assertion a_merge_done_expected in the ordering engine when a strict "
-                                  "partial line gets its third GRANT_DATA after two snoop cancels; not reduced"),
-    "test_fault_mix-small_no_merge-1006": REOPENED,
-})
-KNOWN_ISSUES.update({f"{name}-{build_name}-57": REOPENED for build_name in ("small", "small_no_merge")
-                     for name in ("test_error_right_after_clear", "test_timeout_right_after_clear")})
-KNOWN_ISSUES.update({
-    "test_read_held_across_three_clears-small-61": ("each failure right after a clear reopens the cleared window, "
-                                                    "so read D, stamped 13 and accepted after the third clear, "
-                                                    "is answered SLVERR"),
+KNOWN_ISSUES = {
+    "test_fault_mix-small-51": ("RTL assertion a_merge_done_expected in the ordering engine when a strict partial "
+                                "line gets GRANT_DATA again after snoop cancels; not reduced"),
     "test_read_waits_across_sequence_wrap-small-61": ("the read engine's a_gate_ordered assertion fires when reads "
                                                       "that waited while 32,769 strict writes committed pass the gate"),
-})
+}
 
 
 def file_list(path):
