@@ -93,6 +93,7 @@ module agl_rd_arq
   logic      clear_hold;
   logic      skid_in_valid;
   logic      advance;
+  logic      clear_pending_d;
   logic      accept_en;
 
   always_comb begin
@@ -111,7 +112,7 @@ module agl_rd_arq
   // the top passes it in with ar_block_next_i, and ARREADY is low in the
   // cycle after. The hold then lasts while older reads still wait.
   assign skid_in_valid = s_axi_arvalid_i && s_axi_arready_o;
-  assign accept_en     = !ar_block_next_i && !(clear_hold && !advance);
+  assign accept_en     = !ar_block_next_i && !clear_pending_d;
 
   agl_skid #(
       .WIDTH(ENTRY_WIDTH)
@@ -245,6 +246,7 @@ module agl_rd_arq
   assign clear_seen     = (contain_i.epoch != contain_epoch_q);
   assign clear_hold     = clear_seen || clear_pending_q;
   assign advance        = clear_hold && (wait_count_q[!read_epoch_q] == '0);
+  assign clear_pending_d = clear_hold && !advance;
   assign current_first  = clear_pending_q ? current_first_q : contain_i.first_seq;
   assign current_window = clear_hold || contain_i.open;
 
@@ -257,7 +259,7 @@ module agl_rd_arq
       previous_first_q <= '0;
     end else begin
       contain_epoch_q <= contain_i.epoch;
-      clear_pending_q <= clear_hold && !advance;
+      clear_pending_q <= clear_pending_d;
       if (!clear_pending_q) begin
         current_first_q <= contain_i.first_seq;
       end
