@@ -637,10 +637,7 @@ SNP arrival to ``SNP_RSP`` takes at most 16 cycles while DAT.O and RSP.S have
 credits.
 
 7. Ordering Where Requests Meet
-===================================== =============================================================================
-window opening and clear in one cycle the clear finds no open window and changes nothing, and the window stays open
-===================================== =============================================================================
-===================================== =============================================================================
+===============================
 
 The outcome wherever two requests can meet on one address or resource is
 listed below. Where the table says the order is free, the testbench must
@@ -666,6 +663,7 @@ B across IDs                                      order free
 R within one ID                                   in AR order, bursts not interleaved
 R across IDs                                      order free, beats may interleave
 two bridges writing one line                      home order, each bridge's commits visible in its DAT.O order
+window opening and clear in one cycle             the clear finds no open window and changes nothing, and the window stays open
 ================================================= ===============================================================================
 
 8. Errors and Containment
