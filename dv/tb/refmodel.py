@@ -142,13 +142,14 @@ class ReadTxn:
 # ============================================================================
 
 class Window:
-    __slots__ = ("first", "opener", "last", "reads_before")
+    __slots__ = ("first", "opener", "last", "reads_before", "cycle")
 
-    def __init__(self, first, opener):
+    def __init__(self, first, opener, cycle=None):
         self.first = first
         self.opener = opener
         self.last = None
         self.reads_before = None
+        self.cycle = cycle
 
     def __repr__(self):
         last = "open" if self.last is None else self.last
@@ -164,26 +165,40 @@ class Containment:
     A strict write fails when its number lies in any window. A read fails when
     some window starts at or below its stamp and is still open, or was closed
     by a clear no earlier than the read's acceptance.
+
+    A clear sees the windows as they were at the start of its cycle, so a
+    window opened in the cycle of the clear stays open. Both cycles are
+    optional and count only when given.
     """
 
     def __init__(self):
         self.windows = []
+        self.cleared_at = None
 
-    def open(self, first, opener):
+    def open(self, first, opener, cycle=None):
         """Window from strict number `first`, opened by write `opener` (AXI order)."""
-        window = Window(first, opener)
+        window = Window(first, opener, cycle)
         self.windows.append(window)
         return window
 
-    def clear(self, last, reads_before):
+    def clear(self, last, reads_before, cycle=None):
         """Close the open window at strict number `last`, with `reads_before` ARs accepted so far."""
         closed = []
         for window in self.windows:
-            if window.last is None:
+            if window.last is None and (cycle is None or window.cycle != cycle):
                 window.last = last
                 window.reads_before = reads_before
                 closed.append(window)
+        if closed:
+            self.cleared_at = last
         return closed
+
+    def registers(self):
+        """STATUS.CONTAIN_OPEN, CONTAIN_FIRST and CONTAIN_LAST, before masking to the field width."""
+        latest = self.windows[-1] if self.windows else None
+        is_open = int(latest is not None and latest.last is None)
+        first = latest.first if latest else 0
+        return is_open, first, self.cleared_at or 0
 
     def open_windows(self):
         return [window for window in self.windows if window.last is None]

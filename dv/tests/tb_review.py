@@ -6,9 +6,11 @@ import warnings
 from collections import deque
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
-from home_faults import MixRefModel, watch_clears
-from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR
+from home import RSPA_ERROR
+from home_faults import WINDOW_KINDS, MixRefModel, watch_clears
+from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR, RefModel
 from regs import HDR
 from tb_control import FAST_HOME, check, line_of, open_test
 from tb_faults import CLEAR, PAGE, fail_strict, reads_sent, starve_reads
@@ -387,4 +389,269 @@ async def test_error_after_clear(dut):
     check(await ctl.wait_resp(event) == RESP_OKAY, "read stamped 10, accepted after the clear")
     check(await ctl.wait_resp(later) == RESP_OKAY, "strict write 11 after the clear")
     check(await ctl.read_line(base + 11 * PAGE, arid=4) == RESP_OKAY, "read of strict write 11")
+    await finish(ctl)
+
+
+# ============================================================================
+# Windows opened at a point the test names
+# ============================================================================
+
+class TimedWindowRefModel(MixRefModel):
+    """Victim windows that open only when the test says the failing line retired.
+
+    The retirement is not visible at the ports, so the test tells the model
+    whether a clear came before, in or after the cycle of the opening.
+    """
+
+    def __init__(self, relaxed_en=True, merge_en=True):
+        super().__init__(relaxed_en=relaxed_en, merge_en=merge_en)
+        self.pending_windows = deque()
+
+    def accept_aw(self, awid, addr, length, size, burst, lock, user, cycle):
+        txn = RefModel.accept_aw(self, awid, addr, length, size, burst, lock, user, cycle)
+        waiting = self.waiting_victims["write"].get(addr)
+        if waiting:
+            kind = waiting.popleft()
+            self.write_kind[txn.index] = kind
+            if kind in WINDOW_KINDS:
+                first = txn.seq if txn.strict else len(self.strict_txns) + 1
+                self.pending_windows.append((first, txn.index))
+        return txn
+
+    def window_opens(self, cycle=None):
+        """The oldest failing victim retires, and opens a window unless one is open."""
+        first, opener = self.pending_windows.popleft()
+        if self.contain.open_windows():
+            return None
+        return self.contain.open(first, opener, cycle)
+
+    def clear(self, cycle=None):
+        return self.contain.clear(len(self.strict_txns), len(self.reads), cycle)
+
+
+async def expect_model_registers(ctl, what):
+    """STATUS.CONTAIN_OPEN, CONTAIN_FIRST and CONTAIN_LAST against the model."""
+    is_open, first, last = ctl.ref.contain.registers()
+    if is_open:
+        for _ in range(20):
+            if await ctl.status("CONTAIN_OPEN"):
+                break
+            await ctl.cycles(10)
+    seen = await ctl.status("CONTAIN_OPEN")
+    if seen != is_open:
+        note(ctl, f"{what}: CONTAIN_OPEN reads {seen}, the model has {is_open}")
+    await expect_register(ctl, "CONTAIN_FIRST", first & SEQ_MASK)
+    await expect_register(ctl, "CONTAIN_LAST", last & SEQ_MASK)
+    return is_open
+
+
+# ============================================================================
+# Window opening in the cycle of a clear
+# ============================================================================
+
+# Cycles from the failing line's ERROR on RSP.A to the completion of the clear, swept downwards
+CLEAR_OFFSETS = range(16, -4, -1)
+
+
+class ClearProbe:
+    """Falling-edge record of ERROR messages, containment clears and ARREADY."""
+
+    def __init__(self, ctl):
+        self.dut = ctl.dut
+        self.error_tag = None
+        self.errors = []
+        self.clears = []
+        self.arready = {}
+        ctl.watch.checks.append(self.sample)
+
+    def sample(self, watch):
+        dut = self.dut
+        self.arready[watch.cycle] = int(dut.s_axi_arready.value)
+        if (int(dut.rspa_valid.value) and int(dut.rspa_op.value) == RSPA_ERROR
+                and int(dut.rspa_tag.value) == self.error_tag):
+            self.errors.append(watch.cycle)
+        if (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value)
+                and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) & ~3 == HDR["CTRL_OFFSET"]
+                and int(dut.apb_pwdata.value) & CLEAR and int(dut.apb_pstrb.value) & 1):
+            self.clears.append(watch.cycle)
+
+
+async def timed_clear(ctl, probe, offset=None):
+    """Complete a clear, `offset` cycles after the withheld ERROR reaches RSP.A when given.
+
+    Returns the clear's cycle and ARREADY in the cycle after it. An APB write queued
+    at a falling edge has its setup phase in the next cycle and completes after the
+    wait states of the last access, and a message released at a falling edge is on
+    RSP.A in the next cycle.
+    """
+    clears = len(probe.clears)
+    errors = len(probe.errors)
+    counts = (ctl.watch.count["aw"], ctl.watch.count["ar"])
+    apb_cycles = 2 + ctl.watch.apb[-1]["wait"]
+    if offset is None:
+        apb_step, release_step = 0, None
+    else:
+        apb_step = max(0, offset + 1 - apb_cycles)
+        release_step = apb_step + apb_cycles - 1 - offset
+    for step in range(max(apb_step, release_step or 0) + 1):
+        await FallingEdge(ctl.dut.clk)
+        if step == release_step:
+            check(ctl.home.release_tag("rspa", probe.error_tag), "no withheld ERROR to release")
+        if step == apb_step:
+            ctl.env.apb.write_nowait(HDR["CTRL_OFFSET"], CLEAR)
+    await ctl.env.apb.wait()
+    await ctl.cycles(3)
+    check(len(probe.clears) == clears + 1, f"{len(probe.clears) - clears} clears seen on APB, expected one")
+    cycle = probe.clears[-1]
+    if offset is not None:
+        check(len(probe.errors) == errors + 1, "the released ERROR was not seen on RSP.A")
+        seen = cycle - probe.errors[-1]
+        check(seen == offset, f"the clear completed {seen} cycles after the ERROR, the step needs {offset}")
+    check((ctl.watch.count["aw"], ctl.watch.count["ar"]) == counts, "an AW or AR was accepted around the clear")
+    return cycle, probe.arready[cycle + 1]
+
+
+@cocotb.test()
+async def test_window_opens_with_clear(dut):
+    # Rule tested: a clear sees the window as it was at the start of its cycle, so a window that
+    # opens in that cycle stays open. The opening is not visible at the ports. ARREADY, low in the
+    # cycle after a clear that closes a window, tells whether the clear found the window open, and
+    # the outcome must switch once along the sweep. Under the rule the last offset whose clear
+    # finds no window is the one where both meet.
+    ctl = await open_test(dut, max_cycles=80_000, **FAST_HOME)
+    env = ctl.env
+    env.ref = TimedWindowRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
+    env.home.ref = env.ref
+    ctl.mismatches = []
+    await ctl.write_reg("TIMEOUT", 0)
+    ref = ctl.ref
+    probe = ClearProbe(ctl)
+    base = 0x0000_0D40_0000
+    closing = {}
+    relations = {}
+
+    for index, offset in enumerate(CLEAR_OFFSETS):
+        failing_addr = base + 2 * index * PAGE
+        later_addr = failing_addr + PAGE
+        seq = len(ref.strict_txns) + 1
+        check(not ref.contain.open_windows() and not ref.pending_windows,
+              f"offset {offset}: the model still holds a window from the offset before")
+
+        # Strict write with its ERROR withheld, the bridge otherwise idle
+        failing = await fail_strict(ctl, failing_addr, held=True)
+        await ctl.until(lambda: ctl.home.tag_of(line_of(failing_addr)) is not None and ctl.home.held,
+                        400, f"offset {offset}: request of strict write {seq}")
+        probe.error_tag = ctl.home.tag_of(line_of(failing_addr))
+        await ctl.cycles(10)
+
+        # ERROR and clear at the offset
+        cycle, arready = await timed_clear(ctl, probe, offset)
+        closed = not arready
+        if closed:
+            relation = "followed"
+            ref.window_opens(cycle - 1)
+        elif closing.get(offset + 1):
+            relation = "met"
+            ref.window_opens(cycle)
+        else:
+            relation = "preceded"
+        ref.clear(cycle)
+        if relation == "preceded":
+            ref.window_opens(cycle + 1)
+        closing[offset] = closed
+        relations[offset] = relation
+        ctl.env.log.info("offset %d: clear in cycle %d, ARREADY %d, clear %s the opening",
+                         offset, cycle, arready, relation)
+
+        check(await ctl.wait_resp(failing) == RESP_SLVERR, f"offset {offset}: strict write {seq} with ERROR")
+        await ctl.cycles(20)
+        still_open = await expect_model_registers(ctl, f"offset {offset}, after the clear")
+
+        # A later strict write and a read of it proceed only when the clear closed the window
+        want = RESP_SLVERR if still_open else RESP_OKAY
+        later = await ctl.wait_resp(ctl.write_nowait(later_addr, awid=2), what=f"B of strict write {seq + 1}")
+        check(later == want, f"offset {offset}: strict write {seq + 1} BRESP {later}, expected {want}")
+        event, txn = await accept_read(ctl, later_addr, arid=3, stamp=seq + 1)
+        check(expected_read(ctl, txn) == want, f"offset {offset}: the model expects {expected_read(ctl, txn)}")
+        seen = await ctl.wait_resp(event, what=f"R of the read stamped {seq + 1}")
+        check(seen == want, f"offset {offset}: read stamped {seq + 1} RRESP {seen}, expected {want}")
+
+        # A window left open is closed before the next offset
+        if still_open:
+            cycle, arready = await timed_clear(ctl, probe)
+            check(ref.clear(cycle), f"offset {offset}: the model has no window for the second clear")
+            if arready:
+                note(ctl, f"offset {offset}: ARREADY high after the clear that closed the window")
+            await expect_model_registers(ctl, f"offset {offset}, after the second clear")
+
+    # One switch along the sweep, with both outcomes present
+    offsets = sorted(closing)
+    pattern = "".join("C" if closing[offset] else "o" for offset in offsets)
+    ctl.env.log.info("clear outcome by offset %d to %d (o left open, C closed): %s",
+                     offsets[0], offsets[-1], pattern)
+    check(pattern.count("oC") == 1 and "Co" not in pattern,
+          f"the clear outcome does not switch exactly once along the sweep: {pattern}")
+    met = [offset for offset, relation in relations.items() if relation == "met"]
+    ctl.env.log.info("the window opens %d cycles after its ERROR reaches RSP.A, by the same-cycle rule", met[0])
+    await finish(ctl)
+
+
+# ============================================================================
+# Read held past a clear while a relaxed write fails
+# ============================================================================
+
+@cocotb.test()
+async def test_read_held_past_clear_relaxed_fail(dut):
+    ctl = await review_test(dut, model=TimedWindowRefModel)
+    check(ctl.env.relaxed_en, "this test needs relaxed ordering")
+    ref = ctl.ref
+    home = ctl.home
+    base = 0x0000_0D80_0000
+    strict_addr = base
+    relaxed_addr = base + LINE_BYTES
+    strict_line = line_of(strict_addr)
+
+    # Older reads fill the read trackers while R is held, so the read of line 0 waits at the gate
+    reads, older_lines = await older_reads(ctl, base + 0x40_0000)
+
+    # Strict write to line 0 and relaxed write to line 1, both ERRORs withheld
+    aw = ctl.watch.count["aw"]
+    strict = await fail_strict(ctl, strict_addr, held=True)
+    ref.victim(relaxed_addr, "error")
+    home.inject(line_of(relaxed_addr), "hold_error")
+    relaxed = ctl.write_nowait(relaxed_addr, awid=3, relaxed=True)
+    await ctl.accepted("aw", aw + 2)
+    event, txn = await accept_read(ctl, strict_addr, arid=4, stamp=1)
+    await ctl.until(lambda: len(home.held) == 2, 400, "requests of lines 0 and 1 at the home")
+
+    # ERROR for the strict write opens the window at 1
+    check(home.release_tag("rspa", home.tag_of(strict_line)), "no withheld ERROR for line 0")
+    check(await ctl.wait_resp(strict) == RESP_SLVERR, "strict write to line 0 with ERROR")
+    ref.window_opens()
+    await window_open(ctl)
+    await expect_model_registers(ctl, "after the strict ERROR")
+
+    # Clear at 1, then ERROR for the relaxed write, which fails as the head and opens a window at 2
+    await clear(ctl, 1)
+    check(home.release_tag("rspa", home.tag_of(line_of(relaxed_addr))), "no withheld ERROR for line 1")
+    check(await ctl.wait_resp(relaxed) == RESP_SLVERR, "relaxed write to line 1 with ERROR")
+    ref.window_opens()
+    await expect_model_registers(ctl, "after the relaxed ERROR")
+    windows = [(window.first, window.last) for window in ref.contain.windows]
+    check(windows == [(1, 1), (2, None)], f"the model holds windows {ref.contain.windows}")
+    check(reads_sent(ctl, older_lines) < len(older_lines),
+          "the older reads no longer fill the trackers, so the read of line 0 may have passed the gate")
+    check(not event.is_set(), "the read of line 0 was answered while R was held")
+
+    # The read was accepted before the clear of the window that holds its stamp
+    reads.append((event, txn, RESP_SLVERR, "read of line 0 stamped 1, accepted before the clear"))
+    await release_reads(ctl, reads)
+    check(reads_sent(ctl, {strict_line}) == 0, "the contained read of line 0 sent READ")
+    check(not home.commit_of(strict_line) and not home.commit_of(line_of(relaxed_addr)),
+          "a failed line was committed")
+
+    # Traffic after the second window is cleared
+    await clear(ctl, 1)
+    check(await ctl.write_line(strict_addr, awid=2) == RESP_OKAY, "strict write 2 to line 0")
+    check(await ctl.read_line(strict_addr, arid=4) == RESP_OKAY, "read of line 0 after strict write 2")
     await finish(ctl)
