@@ -513,11 +513,10 @@ async def timed_clear(ctl, probe, offset=None):
 
 @cocotb.test()
 async def test_window_opens_with_clear(dut):
-    # Rule tested: a clear sees the window as it was at the start of its cycle, so a window that
-    # opens in that cycle stays open. The opening is not visible at the ports. ARREADY, low in the
-    # cycle after a clear that closes a window, tells whether the clear found the window open, and
-    # the outcome must switch once along the sweep. Under the rule the last offset whose clear
-    # finds no window is the one where both meet.
+    # Rule tested: a window that opens in the cycle a clear takes effect stays open. The opening
+    # cycle is not visible at the ports, so the sweep shows one switch with a consistent outcome on
+    # each side, and the rule alone places the meeting at the last offset that leaves the window
+    # open. ARREADY in the cycle after the clear tells the model which side each offset is on.
     ctl = await open_test(dut, max_cycles=80_000, **FAST_HOME)
     env = ctl.env
     env.ref = TimedWindowRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
