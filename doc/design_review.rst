@@ -85,6 +85,6 @@ No. Failing case                                                                
 R1  Reads wait at the gate with RREADY low while windows open and clear four times, and a clear during an AR hold does not lengthen it. A read accepted before the second clear could then need a window older than the two the gate keeps, and be answered OKAY. high     The read epoch advances once per AR hold, and the gate keeps the windows of the current and the previous epoch, so waiting reads come from at most two epochs. The case was run, not proved. test_read_held_across_three_clears
 R2  A read is ordered but stays in the AR queue (RREADY low, read trackers full) while more than 32,768 strict writes commit. The committed sequence then compares as older than the read stamp, the read looks unordered again, and a later window can fail it.  high     Open. The proposed fix holds strict AW acceptance while the strict sequence is 2^14 or more ahead of the oldest stamp waiting at the gate.                                                   test_read_waits_across_sequence_wrap (fails, known issue)
 R3  A failure while a window is open, or a line of a closed window that fails after the clear, was not specified. Reopening a window there would undo the clear.                                                                                                  medium   Section 8.3 states that neither opens a window. The bridge already behaved so.                                                                                                               test_failure_while_window_open, test_error_after_clear, message model msg_contain
-R4  A window opening and a clear in one cycle had no stated outcome.                                                                                                                                                                                              medium   Section 8.3 and section 7 state that the clear sees the window as it was at the start of the cycle, so the new window stays open.                                                            test_window_opens_with_clear (sweep, the same cycle is not seen at the ports)
+R4  A window opening and a clear in one cycle had no stated outcome.                                                                                                                                                                                              medium   Section 8.3 and section 7 state that the clear sees the window as it was at the start of the cycle, so the new window stays open.                                                            test_window_opens_with_clear (sweep, hits cover point c_open_meets_clear once), assertion a_open_survives_clear
 R5  quiesce_req_i rises while AWVALID is high. The registered AWREADY can still accept an AW in the next cycle, and the acknowledge does not name the input stages.                                                                                               medium   Open. The specification should give the last acceptance cycle and make the acknowledge wait for empty input stages.                                                                          none yet
 === ============================================================================================================================================================================================================================================================= ======== ============================================================================================================================================================================================ =================================================================================

@@ -182,6 +182,12 @@ module agl_wr_contain
   `AGL_ASSERT(a_compare_tree, seq_at_or_after(head_seq, window_q.first_seq) == seq_ge(
               head_seq, window_q.first_seq))
 
+  // A clear sees the window of the start of its cycle, so a window opening
+  // in the same cycle survives it.
+  `AGL_ASSERT(a_open_survives_clear, !window_q.open && clear_i && (fail_strict_i || fail_relaxed_i)
+              |=> window_q.open)
+  `AGL_COVER(c_open_meets_clear, !window_q.open && clear_i && (fail_strict_i || fail_relaxed_i))
+
   // A window opens just above every selected strict line, so first numbers
   // never decrease, which the read gate relies on.
   `AGL_ASSERT(a_open_above_selected, !window_q.open && window_d.open |->
