@@ -806,11 +806,80 @@ open.
 9. Quiesce and Reset
 ====================
 
-Quiesce is requested by ``quiesce_req_i`` or CTRL.QUIESCE. The bridge stops
-accepting AW and AR, keeps accepting the W beats of accepted AWs, keeps
-answering snoops, and raises ``quiesce_ack_o`` and STATUS.QUIESCE_ACK once
-every tracker, record, B slot and R beat has drained. Dropping the request
-resumes traffic and drops the acknowledge.
+9.1 Quiesce
+-----------
+
+Quiesce stops the bridge from taking new AXI transfers and lets the work it
+already holds drain. It is requested by ``quiesce_req_i`` or by CTRL.QUIESCE,
+and the request is the OR of the two. While the request is high the bridge
+accepts no AW and no AR, keeps accepting the W beats of AWs it has already
+accepted, returns every B and R beat it owes, finishes every fabric exchange
+it has started and keeps answering snoops. Once all of that has drained it
+raises ``quiesce_ack_o``, which STATUS.QUIESCE_ACK mirrors.
+
+Edges in this section are rising edges of ``clk_i``. A signal is sampled at an
+edge with the value it held in the cycle before that edge, a handshake occurs
+at an edge at which VALID and READY are both sampled high, and a flop output
+changes at an edge and is first sampled with its new value at the next edge.
+
+Two edges mark the request. R is the first edge at which the request is
+sampled high, and D is the first edge after R at which it is sampled low. For
+``quiesce_req_i``, R and D are the edges at which the pin is first sampled
+high and then low. For CTRL.QUIESCE, R is the edge at which the APB write that
+sets the bit completes (PSEL, PENABLE and PREADY sampled high), and D is the
+edge at which the write that clears it completes while the pin is low. A
+register write therefore acts exactly as if the pin had been raised or lowered
+in the cycle before its completing edge. The rules are the same for both
+sources and for AW and AR.
+
+The timing of the AXI address channels and the acknowledge is listed below.
+
+=============================== =====================================================================
+Event                           Edge
+=============================== =====================================================================
+last AW or AR handshake         R. AWREADY and ARREADY are flops, so a transfer can still be accepted
+                                at R, the edge at which the request is first sampled.
+AWREADY and ARREADY held low    low in every cycle from R to D, so they are sampled low at every
+                                edge from R+1 to D and no AW or AR handshake occurs at those edges
+acknowledge rise                no earlier than R+2, and only once the drain conditions below hold
+acknowledge while requested     stays high until D, whatever snoops arrive
+acknowledge fall                D, so ``quiesce_ack_o`` is first sampled low at D+1
+AWREADY and ARREADY release     can rise at D, so the first AW or AR handshake after the request
+                                drops can occur at D+1
+=============================== =====================================================================
+
+``quiesce_ack_o`` is never high in a cycle in which AWREADY or ARREADY is
+high. If the request drops before the acknowledge has risen, the acknowledge
+stays low, and a later request starts again from its own R. A STATUS read
+returns in QUIESCE_ACK the value that ``quiesce_ack_o`` had in the first cycle
+of its access phase.
+
+Quiesce does not block the W channel. Every W beat of every AW accepted at or
+before R, including an AW accepted at R itself, is accepted during quiesce,
+and no W beat beyond those is accepted until an AW is accepted after D. An AW
+or AR that has been accepted is always carried out in full, wherever it is in
+the bridge at R.
+
+The acknowledge rises only when every condition below holds.
+
+1. Every AW accepted at or before R has had all its W beats accepted and its
+   B handshake completed.
+2. Every AR accepted at or before R has had the handshake of its last R beat.
+3. Every line record has ended on one of the events of section 4.2, so no
+   ``COMMIT`` or ``CANCEL`` remains to be sent and no ``COMP`` is awaited.
+   Every ``READ`` has received its ``READ_DATA`` or ``ERROR``, and no
+   ``RETRY`` is waiting for its ``CRD_GRANT``. No request sent on REQ.W or
+   REQ.R is therefore waiting for an answer from the home.
+4. Every ``SNP_INV`` sampled on SNP before the edge at which the acknowledge
+   rises has been answered with ``SNP_RSP`` sampled on RSP.S before that edge.
+
+When no further ``SNP_INV`` arrives, the acknowledge rises at an edge no later
+than 16 edges after the last of these events, and never before R+2. While
+the acknowledge is high the bridge sends nothing on REQ.W, REQ.R and DAT.O,
+and answers every ``SNP_INV`` with ``SNP_RSP`` status ``RELEASED``.
+
+9.2 Reset
+---------
 
 The bridge has one reset domain. ``rst_ni`` asserts the reset at once and is
 released through a two-stage synchronizer, so the logic leaves reset on the
