@@ -277,31 +277,39 @@ module agl_csr
   // ==========================================================================
   // Quiesce
   // ==========================================================================
-  // Idle is sampled only once the block has been applied for a full cycle,
-  // so a transfer accepted just before it shows in the idle bits first.
+  // The AW and AR readies are flops loaded from quiesce_next, so both ports
+  // close at the edge that first samples the request, and a transfer taken
+  // at that edge shows in the idle bits of the next cycle. The read engine
+  // and the snoop unit register their idle bits, so work just handed to them
+  // can hide for one cycle. The acknowledge therefore needs the request on
+  // three edges in a row and idle on the last two.
 
   logic quiesce_next;
   logic quiesce_q;
   logic quiesce_held_q;
   logic quiesce_ack_q;
+  logic quiesce_ack_d;
   logic all_idle;
+  logic all_idle_q;
   logic write_idle;
 
-  // The AW and AR readies are flops loaded from the next value, so both
-  // ports close in the same cycle as quiesce_q rises
-  assign quiesce_next = quiesce_req_i || ctrl_quiesce_q;
-  assign write_idle   = status_i.front_idle && status_i.order_idle && status_i.records_idle;
-  assign all_idle     = write_idle && status_i.read_idle && status_i.fabric_idle;
+  assign quiesce_next  = quiesce_req_i || ctrl_quiesce_q;
+  assign write_idle    = status_i.front_idle && status_i.order_idle && status_i.records_idle;
+  assign all_idle      = write_idle && status_i.read_idle && status_i.fabric_idle;
+  assign quiesce_ack_d = quiesce_next && (quiesce_ack_q ||
+                         (quiesce_q && quiesce_held_q && all_idle && all_idle_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiesce_q      <= 1'b0;
       quiesce_held_q <= 1'b0;
       quiesce_ack_q  <= 1'b0;
+      all_idle_q     <= 1'b0;
     end else begin
       quiesce_q      <= quiesce_next;
       quiesce_held_q <= quiesce_q;
-      quiesce_ack_q  <= quiesce_q && (quiesce_ack_q || (quiesce_held_q && all_idle));
+      quiesce_ack_q  <= quiesce_ack_d;
+      all_idle_q     <= all_idle;
     end
   end
 
@@ -375,7 +383,12 @@ module agl_csr
   `AGL_ASSERT_KNOWN(a_err_known_1, err_valid_i[1], err_i[1])
   `AGL_ASSERT(a_clear_pulse, cfg_o.contain_clear |=> !cfg_o.contain_clear)
   `AGL_ASSERT(a_tick_needs_prescale, cfg_o.timeout_tick |-> ($past(timeout_q) != '0))
-  `AGL_ASSERT(a_ack_needs_request, quiesce_ack_o |-> $past(quiesce_q))
+  `AGL_ASSERT(a_ack_needs_request, quiesce_ack_o |-> quiesce_q)
+  `AGL_ASSERT(a_ack_drops_with_request, !quiesce_next |=> !quiesce_ack_o)
+  `AGL_ASSERT(a_ack_holds, quiesce_ack_o && quiesce_next |=> quiesce_ack_o)
+  `AGL_ASSERT(a_ack_rise_requested, $rose(quiesce_ack_o) |-> $past(quiesce_next, 1) && $past(
+              quiesce_next, 2) && $past(quiesce_next, 3))
+  `AGL_ASSERT(a_ack_rise_idle, $rose(quiesce_ack_o) |-> $past(all_idle, 1) && $past(all_idle, 2))
   `AGL_ASSERT(a_irq_follows_status, irq_o == $past(|(err_status_q & irq_enable_q)))
 
   `AGL_COVER(c_slverr, apb_pready_o && apb_pslverr_o)

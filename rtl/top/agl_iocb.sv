@@ -759,4 +759,54 @@ module agl_iocb
 `endif
 `endif
 
+  // ==========================================================================
+  // Quiesce
+  // ==========================================================================
+  // The drain check reads the unit state directly, because the read engine
+  // and the snoop unit register their idle outputs.
+
+`ifndef SYNTHESIS
+`ifndef AGL_NO_ASSERT
+  logic aw_handshake;
+  logic ar_handshake;
+  logic inputs_empty;
+  logic read_drained;
+  logic snoop_drained;
+  logic drained;
+
+  assign aw_handshake  = s_axi_awvalid_i && s_axi_awready_o;
+  assign ar_handshake  = s_axi_arvalid_i && s_axi_arready_o;
+  assign inputs_empty  = !u_front.aw_valid && !u_front.w_valid && (u_front.w_owed_q == '0) &&
+      (u_front.owed_keep_add_q == '0) && !u_read.u_arq.in_valid;
+  assign read_drained  = u_read.arq_empty && !u_read.split_valid && !u_read.track_busy &&
+      u_read.rob_idle;
+  assign snoop_drained = u_snoop.pool_full && !(|u_snoop.release_q) &&
+      (u_snoop.snp_count_q == '0) && !u_snoop.push_valid_q;
+  assign drained       = inputs_empty && front_idle && order_idle && read_drained &&
+      snoop_drained && fabric_idle;
+
+  `AGL_ASSERT(a_quiesce_last_accept, cfg.quiesce_next |=> !aw_handshake && !ar_handshake, clk_i,
+              rst_n)
+  `AGL_ASSERT(a_quiesce_ack_ports_closed, quiesce_ack_o |-> !s_axi_awready_o && !s_axi_arready_o,
+              clk_i, rst_n)
+  `AGL_ASSERT(a_quiesce_ack_drained, $rose(quiesce_ack_o) |-> $past(drained), clk_i, rst_n)
+  `AGL_ASSERT(a_quiesce_ack_inputs_empty, quiesce_ack_o |-> inputs_empty, clk_i, rst_n)
+  `AGL_ASSERT(a_quiesce_ack_writes_reads_idle,
+              quiesce_ack_o |-> front_idle && order_idle && read_drained && u_snoop.pool_full,
+              clk_i, rst_n)
+  `AGL_ASSERT(a_quiesce_ack_no_requests,
+              quiesce_ack_o |-> !fab_reqw_valid_o && !fab_reqr_valid_o && !fab_dato_valid_o,
+              clk_i, rst_n)
+  `AGL_ASSERT(a_quiesce_ack_released,
+              quiesce_ack_o && fab_rsps_valid_o |-> (fab_rsps_o.status == SNP_RSP_RELEASED), clk_i,
+              rst_n)
+  `AGL_COVER(c_quiesce_meets_aw, cfg.quiesce_next && !u_csr.quiesce_q && aw_handshake, clk_i,
+             rst_n)
+  `AGL_COVER(c_quiesce_meets_ar, cfg.quiesce_next && !u_csr.quiesce_q && ar_handshake, clk_i,
+             rst_n)
+  `AGL_COVER(c_quiesce_waits_for_inputs, u_csr.quiesce_held_q && !inputs_empty, clk_i, rst_n)
+  `AGL_COVER(c_quiesce_ack_with_snoop, quiesce_ack_o && fab_rsps_valid_o, clk_i, rst_n)
+`endif
+`endif
+
 endmodule
