@@ -86,5 +86,8 @@ R1  Reads wait at the gate with RREADY low while windows open and clear four tim
 R2  A read is ordered but stays in the AR queue (RREADY low, read trackers full) while more than 32,768 strict writes commit. The committed sequence then compares as older than the read stamp, the read looks unordered again, and a later window can fail it.  high     Open. The proposed fix holds strict AW acceptance while the strict sequence is 2^14 or more ahead of the oldest stamp waiting at the gate.                                                   test_read_waits_across_sequence_wrap (fails, known issue)
 R3  A failure while a window is open, or a line of a closed window that fails after the clear, was not specified. Reopening a window there would undo the clear.                                                                                                  medium   Section 8.3 states that neither opens a window. The bridge already behaved so.                                                                                                               test_failure_while_window_open, test_error_after_clear, message model msg_contain
 R4  A window opening and a clear in one cycle had no stated outcome.                                                                                                                                                                                              medium   Section 8.3 and section 7 state that the clear sees the window as it was at the start of the cycle, so the new window stays open.                                                            none yet
-R5  quiesce_req_i rises while AWVALID is high. The registered AWREADY can still accept an AW in the next cycle, and the acknowledge does not name the input stages.                                                                                               medium   Open. The specification should give the last acceptance cycle and make the acknowledge wait for empty input stages.                                                                          none yet
+R5  quiesce_req_i rises while AWVALID is high. The registered AWREADY can still accept an AW in the next cycle, and the acknowledge does not name the input stages.                                                                                               medium   Section 9.1 of the interface specification now gives the edge R at which the request is first sampled as the last AW and AR acceptance edge for both sources, the release edge D, and what   test_quiesce_request_meets_valid, test_quiesce_ack_waits_for_inputs, assertions a_quiesce_last_accept and a_quiesce_ack_drained, test_quiesce_by_pin, test_quiesce_by_register, test_quiesce_with_aw_waiting
+                                                                                                                                                                                                                                                                           the acknowledge waits for. An AW or AR taken at R is carried out in full. The input stages were already covered, because B-slot credits run from AW acceptance to B and the AR queue counts
+                                                                                                                                                                                                                                                                           its skid buffer. Reading the idle path showed that a snoop just handed from the fabric FIFO to the snoop unit was hidden for one cycle by the unit's registered idle bit, so the acknowledge
+                                                                                                                                                                                                                                                                           could rise with that snoop unanswered. The acknowledge now needs the request on three edges in a row and idle on the last two, and falls at D, so it is never high with AWREADY or ARREADY.
 === ============================================================================================================================================================================================================================================================= ======== ============================================================================================================================================================================================ =================================================================================
