@@ -129,7 +129,7 @@ Port                  Dir Width Description
 ``s_axi_awregion_i``  in  4     accepted and ignored
 ``s_axi_awuser_i``    in  1     1 marks a relaxed write, ignored when ``RELAXED_EN`` is 0
 ``s_axi_awvalid_i``   in  1     valid
-``s_axi_awready_o``   out 1     ready, low while no B slot is free or AW is blocked by quiesce
+``s_axi_awready_o``   out 1     ready, low while no B slot is free, AW is blocked by quiesce or the sequence hold applies
 ===================== === ===== =========================================================
 
 The write data and write response channels are listed below. W beats carry no
@@ -501,9 +501,10 @@ below, and so must a home that the bridge is integrated with.
 ------------------------
 
 One AW and one W beat are accepted per cycle. A W beat is accepted only after
-its AW. Each AW takes a B slot, and AWREADY is low while no B slot is free.
-Strict AWs are numbered in acceptance order by a 16-bit strict sequence
-number. The first strict AW after reset gets number 1.
+its AW. Each AW takes a B slot, and AWREADY is low while no B slot is free
+and while the sequence hold of section 5.1 applies. Strict AWs are numbered
+in acceptance order by a 16-bit strict sequence number. The first strict AW
+after reset gets number 1.
 
 The address of every beat follows the AXI rules for INCR and WRAP bursts,
 including an unaligned first beat and narrow sizes. Each beat is written into
@@ -604,6 +605,89 @@ outside the beat's active bytes carry the line's other bytes. RRESP is SLVERR
 for every beat of a line that got ``ERROR`` (zero data) or poisoned
 ``READ_DATA`` (data as received), and OKAY otherwise.
 
+5.1 Sequence hold
+-----------------
+
+Strict sequence numbers, read stamps and window numbers are 16 bits wide and
+are compared modulo 2^16, which gives the true order only while the two
+numbers lie less than 2^15 apart. A read can stay in the AR queue for as long
+as the read trackers and the R channel hold it, and a containment window
+stays open until software clears it, while strict AWs go on being accepted.
+AW acceptance is therefore held whenever the accepted strict sequence has
+run 2^14 ahead of a number that is still compared.
+
+The terms of the rule are listed below. A read is in the AR queue from the
+cycle after its AR handshake up to and including the cycle in which the line
+split takes it.
+
+========================= ===========================================================================
+Term                      Meaning
+========================= ===========================================================================
+A(n)                      accepted strict sequence, the number of the youngest strict AW accepted before cycle n (0 after reset)
+read reference, cycle k   the stamp of the oldest read in the AR queue at the start of cycle k, or A(k+1) when the AR queue is empty at the start of cycle k
+window reference, cycle k the first number of the containment window minus one, when a window is open at the start of cycle k (none otherwise)
+R(k)                      whichever of the two references of cycle k lies farther behind A(k+1), modulo 2^16
+========================= ===========================================================================
+
+AWREADY is low in cycle n+1 when A(n+1) minus R(n-2), taken modulo 2^16, is
+2^14 (16,384) or more. A(n+1) counts a strict AW accepted in cycle n. The hold
+comes on top of the other conditions that hold AWREADY low, and it holds
+every AW, strict or relaxed, because AWREADY is a flop that is set before
+AWUSER is seen.
+
+A(n+1) minus R(n-2) therefore never exceeds 2^14. No strict AW is accepted
+whose number is more than 2^14 ahead of the stamp of a read in the AR queue,
+or more than 2^14 minus 1 ahead of the first number of an open window. For
+one read with stamp T that cannot leave the AR queue, the strict AWs numbered
+T+1 to T+2^14 are accepted, and no AW of either class is accepted after the
+one numbered T+2^14 until the read has left. While a window with first number
+F stays open, the strict AWs numbered F to F+2^14-1 are accepted and no AW
+after them. When the oldest read leaves the AR queue in cycle m, it no longer
+holds AWREADY from cycle m+4 on, and when the window is cleared in cycle m,
+it no longer holds AWREADY from cycle m+4 on.
+
+The hold is reached only when one read waits in the AR queue behind 16,384 or
+more strict AWs, or a window stays open across 16,384 strict AWs. AWREADY is
+low because of it in cycle n+1 only if a read that was in the AR queue at the
+start of cycle n-2 has a stamp 2^14 or more behind A(n+1), or a window that
+was open at the start of cycle n-2 has first number F with A(n+1) at or above
+F+2^14-1. With the AR queue empty and no window open the hold never applies.
+In normal traffic a read leaves the AR queue within a few hundred cycles, so
+the hold does not touch the targets of section 11.
+
+The hold cannot deadlock the bridge. It waits only for reads already in the
+AR queue and for an open window. Every such read has a stamp no later than
+the accepted strict sequence, so it depends only on strict AWs already
+accepted, whose W beats, grants and commits never wait for a later AW. It
+leaves the AR queue once those writes have committed, or it is answered by
+containment, and the line split can take it, which needs a free read tracker
+and so needs R beats to be taken. A master must therefore not make RREADY wait
+for the acceptance or the B of an AW issued after the read, or the AW channel
+stops once that read has 16,384 strict AWs ahead of it. A window holds AW only
+until software writes CTRL.CONTAIN_CLEAR, which the APB port accepts whatever
+the state of the AXI port.
+
+The largest distance in every comparison the bridge makes between sequence
+numbers follows from the hold and from the ``B_SLOTS`` limit on strict AWs
+accepted but not yet selected for commit. The distances are listed below.
+Each is below 2^15, so every comparison modulo 2^16 gives the true order.
+
+============== ============================================================================ ================================================
+Comparison     Numbers compared                                                             Largest distance
+============== ============================================================================ ================================================
+read ordering  committed strict sequence and the stamp of a read in the AR queue            stamp up to ``B_SLOTS`` ahead or 2^14 behind
+read window    stamp of a read in the AR queue and the first number of a window kept for    2^14+1 either way
+               the current or the previous read epoch (section 8.3)
+open window    number of a strict line not yet selected and the first number of the open    0 to 2^14-1 ahead of the first number
+               window
+closed window  number of a strict line not yet selected and the first number F and the      0 to 2^14 ahead of F, ``B_SLOTS`` either way of C
+               clear sequence C of the latest window, while its lines retire
+clear          selected strict sequence and the clear sequence C                            ``B_SLOTS`` either way
+============== ============================================================================ ================================================
+
+CONTAIN_FIRST and CONTAIN_LAST are reported modulo 2^16 and are not compared
+by the bridge.
+
 6. Snoops
 =========
 
@@ -664,6 +748,7 @@ R within one ID                                   in AR order, bursts not interl
 R across IDs                                      order free, beats may interleave
 two bridges writing one line                      home order, each bridge's commits visible in its DAT.O order
 window opening and clear in one cycle             the clear finds no open window and changes nothing, and the window stays open
+AW while a read waits behind 2^14 strict AWs      AW held until the read leaves the AR queue (section 5.1)
 ================================================= ===============================================================================
 
 8. Errors and Containment
@@ -736,7 +821,8 @@ retires at once and sends ``CANCEL``. A line whose request is still
 outstanding keeps it, and retires once the grant arrives (then sends
 ``CANCEL``) or once the request ends by ``ERROR``, the retry limit or a
 timeout. A retried request is reissued on its credit grant as usual, so every
-such line ends. Relaxed writes proceed.
+such line ends. Relaxed writes proceed. While the window stays open, the
+sequence hold of section 5.1 limits the strict AWs accepted into it.
 
 A clear is written as CTRL.CONTAIN_CLEAR and takes effect in the cycle in
 which its APB write completes (PREADY high). A clear that finds a window open
@@ -1183,6 +1269,7 @@ test_contain_retried_line              containment fails a line waiting for a cr
 test_read_after_contain_clear          reads after the clear with no new strict write                                                         OKAY
 test_read_waits_across_two_windows     a read stamped in a window waits at the gate while the window clears and a second opens                SLVERR
 test_read_waits_across_two_clears      a read stamped in a window waits at the gate while two windows open and clear                          SLVERR, and reads accepted after the last clear proceed
+test_read_waits_across_sequence_wrap   a read with stamp T cannot leave the AR queue (read trackers full, RREADY low) while strict AWs follow   AWs up to number T+2^14 accepted, none after until the read leaves, the read returns OKAY
 test_fixed_write_then_read             FIXED write then a read                                                                                B SLVERR, the read completes
 test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change nothing
 test_reset_skew_credits                the peer leaves reset cycles before or after the bridge                                                every lane gets its full credits
