@@ -39,6 +39,8 @@ module agl_axi_front
     input  logic             s_axi_bready_i,
 
     input  logic         aw_block_next_i,
+    input  logic         seq_hold_i,
+    input  logic         seq_hold_edge_i,
     output order_stamp_t order_stamp_o,
 
     input  logic     trk_avail_i,
@@ -100,10 +102,15 @@ module agl_axi_front
   age_t      age_q;
   age_t      age_d;
   aw_entry_t aw_in;
+  logic      seq_hold;
 
-  assign aw_accept_en             = slot_accept_next && !aw_block_next_i;
   assign aw_fire                  = s_axi_awvalid_i && s_axi_awready_o;
   assign aw_strict                = !RELAXED_EN || !s_axi_awuser_i;
+
+  // The read engine flags a sequence one strict AW short of the hold, and
+  // this cycle's AW decides it, so the hold starts right after that AW.
+  assign seq_hold                 = seq_hold_i || (seq_hold_edge_i && aw_fire && aw_strict);
+  assign aw_accept_en             = slot_accept_next && !aw_block_next_i && !seq_hold;
 
   assign strict_seq_d             = strict_seq_q + seq_t'(aw_fire && aw_strict);
   assign age_d                    = age_q + age_t'(aw_fire);
@@ -417,6 +424,8 @@ module agl_axi_front
   `AGL_ASSERT(a_wlast, w_fire |-> (w_head.last == walk_burst_last))
   `AGL_ASSERT(a_w_owed, w_port_fire |-> (owed_keep != '0))
   `AGL_ASSERT(a_aw_blocked, aw_block_next_i |=> !s_axi_awready_o)
+  `AGL_ASSERT(a_aw_seq_hold, seq_hold |=> !s_axi_awready_o)
+  `AGL_COVER(c_aw_seq_hold_edge, seq_hold_edge_i && aw_fire && aw_strict)
   `AGL_ASSERT(a_incr_4k, walk_valid |-> !walk_page_cross)
   `AGL_ASSERT(a_trk_pop, trk_pop_o |-> trk_avail_i && (32'(trk_idx_i) < WR_TRACKERS))
   `AGL_ASSERT(a_rec_pop, rec_pop_o |-> rec_avail_i && (32'(rec_idx_i) < LINE_RECORDS))

@@ -43,6 +43,9 @@ module agl_rd_arq
     output age_t            gate_age_o,
     output logic            gate_contained_o,
 
+    output logic seq_hold_o,
+    output logic seq_hold_edge_o,
+
     output logic empty_o
 );
 
@@ -346,6 +349,79 @@ module agl_rd_arq
   assign empty_o          = !in_valid && ram_empty && !read_pending_q && pf_empty && !gate_valid;
 
   // ==========================================================================
+  // Sequence hold
+  // ==========================================================================
+  // Stamps and window numbers are compared modulo 2^16, so AW acceptance
+  // stops while the accepted strict sequence is HOLD_DISTANCE or more ahead
+  // of the oldest queued stamp or of an open window's first number minus
+  // one. The references reach the compare two cycles late, which is safe
+  // because the oldest stamp never moves back and a new window starts within
+  // B_SLOTS of the accepted sequence.
+
+  localparam seq_t HOLD_DISTANCE = seq_t'(1) << (SEQ_WIDTH - 2);
+
+  logic queued;
+  seq_t oldest_stamp;
+  seq_t oldest_q;
+  seq_t oldest_d;
+  seq_t accepted_q;
+  logic window_open_q;
+  seq_t window_base_q;
+  logic strict_accept;
+  seq_t read_distance;
+  seq_t window_distance;
+  logic seq_hold_q;
+  logic seq_hold_edge_q;
+  logic seq_hold_d;
+  logic seq_hold_edge_d;
+
+  function automatic logic distance_far(seq_t distance, logic step);
+    return (distance >= HOLD_DISTANCE) || (step && (distance == HOLD_DISTANCE - seq_t'(1)));
+  endfunction
+
+  function automatic logic distance_edge(seq_t distance, logic step);
+    return distance == (HOLD_DISTANCE - seq_t'(1) - seq_t'(step));
+  endfunction
+
+  // Oldest queued read, which is never hidden in the RAM alone
+  assign queued = gate_valid || !pf_empty || read_pending_q || in_valid;
+  assign oldest_stamp = gate_valid ? gate_entry.seq :
+                        !pf_empty ? head.seq :
+                        read_pending_q ? pf_push_entry.seq : in_entry.seq;
+  assign oldest_d = queued ? oldest_stamp : order_stamp_i.strict_seq;
+
+  // The accepted sequence steps by at most one, so bit 0 shows a strict AW
+  assign strict_accept   = order_stamp_i.strict_seq[0] ^ accepted_q[0];
+  assign read_distance   = accepted_q - oldest_q;
+  assign window_distance = accepted_q - window_base_q;
+
+  assign seq_hold_d      = distance_far(read_distance, strict_accept) ||
+                           (window_open_q && distance_far(window_distance, strict_accept));
+  assign seq_hold_edge_d = distance_edge(read_distance, strict_accept) ||
+                           (window_open_q && distance_edge(window_distance, strict_accept));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_q        <= '0;
+      accepted_q      <= '0;
+      window_open_q   <= 1'b0;
+      window_base_q   <= '0;
+      seq_hold_q      <= 1'b0;
+      seq_hold_edge_q <= 1'b0;
+    end else begin
+      oldest_q        <= oldest_d;
+      accepted_q      <= order_stamp_i.strict_seq;
+      window_open_q   <= contain_i.open;
+      window_base_q   <= contain_i.first_seq - seq_t'(1);
+      seq_hold_q      <= seq_hold_d;
+      seq_hold_edge_q <= seq_hold_edge_d;
+    end
+  end
+
+  assign seq_hold_o      = seq_hold_q;
+  assign seq_hold_edge_o = seq_hold_edge_q;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -373,7 +449,14 @@ module agl_rd_arq
 
   `AGL_ASSERT(a_queue_no_overflow, ram_write |-> !ram_full)
   `AGL_ASSERT(a_prefetch_no_overflow, pf_push |-> !pf_full)
-  `AGL_ASSERT(a_stamp_monotonic, push && last_seq_valid_q |-> seq_ge(in_entry.seq, last_seq_q))
+  // The last pushed stamp is still queued only while the queue behind the
+  // skid holds an entry, and only then does the order of the two compare.
+  logic behind_queued;
+
+  assign behind_queued = !ram_empty || read_pending_q || !pf_empty || gate_valid;
+
+  `AGL_ASSERT(a_stamp_monotonic, push && last_seq_valid_q && behind_queued |-> seq_ge(
+                                 in_entry.seq, last_seq_q))
   `AGL_ASSERT(a_gate_ordered, gate_valid && gate_ready_i && !gate_entry.contained |-> seq_ge(
                               commit_seq_i, gate_entry.seq))
   `AGL_ASSERT(a_no_read_of_write, !(arq_we_o && arq_re_o && (arq_waddr_o == arq_raddr_o)))
@@ -437,8 +520,28 @@ module agl_rd_arq
   `AGL_ASSERT(a_hold_blocks_ar, clear_hold |-> !s_axi_arready_o)
   `AGL_ASSERT(a_wait_count_no_underflow, pf_pop |-> wait_count_q[head.epoch] != '0)
   `AGL_ASSERT(a_wait_count_empty, !waiting |-> wait_count_q[0] == '0 && wait_count_q[1] == '0)
-  `AGL_ASSERT(a_first_order, wait_count_q[!read_epoch_q] != '0 |-> seq_ge(
-                             current_first, previous_first_q))
+  // Measured back from the accepted sequence, because the two first numbers
+  // can lie 2^15 apart while reads of the previous epoch wait.
+  seq_t accepted_next;
+
+  assign accepted_next = order_stamp_i.strict_seq + seq_t'(1);
+
+  `AGL_ASSERT(a_first_order, wait_count_q[!read_epoch_q] != '0 |->
+                             seq_t'(accepted_next - previous_first_q) >=
+                             seq_t'(accepted_next - current_first))
+
+  // Sequence hold bounds
+  `AGL_ASSERT(a_head_visible, !ram_empty |-> !pf_empty || read_pending_q)
+  `AGL_ASSERT(a_stamp_distance, queued |-> seq_t'(order_stamp_i.strict_seq - oldest_stamp) <=
+                                HOLD_DISTANCE)
+  `AGL_ASSERT(a_window_distance, contain_i.open |-> seq_t'(accepted_next - contain_i.first_seq) <=
+                                 HOLD_DISTANCE)
+  `AGL_ASSERT(a_commit_distance, seq_t'(order_stamp_i.strict_seq - commit_seq_i) < HOLD_DISTANCE)
+  `AGL_ASSERT(a_commit_stamp_distance, queued |->
+                                       seq_t'(commit_seq_i - oldest_stamp) <= HOLD_DISTANCE ||
+                                       seq_t'(oldest_stamp - commit_seq_i) <= HOLD_DISTANCE)
+  `AGL_ASSERT(a_oldest_reference, queued |-> seq_t'(oldest_stamp - oldest_q) <= HOLD_DISTANCE)
+  `AGL_COVER(c_seq_hold, seq_hold_q)
   `AGL_COVER(c_previous_contained, pf_pop && !head_current && head_contained)
   `AGL_COVER(c_previous_ordered, pf_pop && !head_current && !head_contained)
   `AGL_COVER(c_clear_held, clear_pending_q && !advance)

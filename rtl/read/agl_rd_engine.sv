@@ -39,6 +39,9 @@ module agl_rd_engine
     input seq_t         commit_seq_i,
     input contain_t     contain_i,
 
+    output logic seq_hold_o,
+    output logic seq_hold_edge_o,
+
     output logic      rreq_valid_o,
     input  logic      rreq_ready_i,
     output rreq_t     rreq_o,
@@ -121,6 +124,8 @@ module agl_rd_engine
       .gate_burst_o    (gate_burst),
       .gate_age_o      (gate_age),
       .gate_contained_o(gate_contained),
+      .seq_hold_o      (seq_hold_o),
+      .seq_hold_edge_o (seq_hold_edge_o),
       .empty_o         (arq_empty)
   );
 

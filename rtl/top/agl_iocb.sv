@@ -158,6 +158,8 @@ module agl_iocb
   seq_t         commit_seq;
   contain_t     contain;
   logic         ar_block_next;
+  logic         seq_hold;
+  logic         seq_hold_edge;
 
   // tracker and record pools
   logic         trk_avail;
@@ -313,6 +315,8 @@ module agl_iocb
     .s_axi_bvalid_o   (s_axi_bvalid_o),
     .s_axi_bready_i   (s_axi_bready_i),
     .aw_block_next_i  (cfg.quiesce_next),
+    .seq_hold_i       (seq_hold),
+    .seq_hold_edge_i  (seq_hold_edge),
     .order_stamp_o    (order_stamp),
     .trk_avail_i      (trk_avail),
     .trk_idx_i        (trk_idx),
@@ -481,6 +485,8 @@ module agl_iocb
     .order_stamp_i   (order_stamp),
     .commit_seq_i    (commit_seq),
     .contain_i       (contain),
+    .seq_hold_o      (seq_hold),
+    .seq_hold_edge_o (seq_hold_edge),
     .rreq_valid_o    (rreq_valid),
     .rreq_ready_i    (rreq_ready),
     .rreq_o          (rreq),
