@@ -157,8 +157,9 @@ CASES += [("tb_review", name, "small", 61) for name in
 KNOWN_ISSUES = {
     "test_fault_mix-small-51": ("RTL assertion a_merge_done_expected in the ordering engine when a strict partial "
                                 "line gets GRANT_DATA again after snoop cancels; not reduced"),
-    "test_read_waits_across_sequence_wrap-small-61": ("the read engine's a_gate_ordered assertion fires when reads "
-                                                      "that waited while 32,769 strict writes committed pass the gate"),
+    "test_read_waits_across_sequence_wrap-small-61": ("the test waits for every B before it releases RREADY, and the "
+                                                      "sequence hold now stops AW once the queued reads have 16,384 "
+                                                      "strict AWs ahead of them, so a B wait times out"),
 }
 
 
