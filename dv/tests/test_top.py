@@ -152,6 +152,8 @@ CASES += [("tb_faults", name, build_name, 55) for build_name in ("small", "defau
 CASES += [("tb_review", name, "small", 61) for name in
           ("test_read_held_across_three_clears", "test_read_waits_across_sequence_wrap",
            "test_failure_while_window_open", "test_error_after_clear")]
+CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
+          for build_name in ("small", "small_no_relaxed")]
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
