@@ -7,10 +7,12 @@ from collections import deque
 
 import cocotb
 
+from env import FIRE_AW, FIRE_R
+from home import REQ_READ
 from home_faults import MixRefModel, watch_clears
 from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
-from tb_control import FAST_HOME, check, line_of, open_test
+from tb_control import FAST_HOME, build_cfg_expected, check, line_of, open_test
 from tb_faults import CLEAR, PAGE, fail_strict, reads_sent, starve_reads
 
 # Strict sequence numbers wrap at the width of the CONTAIN_FIRST field
@@ -238,54 +240,129 @@ async def test_read_held_across_three_clears(dut):
 
 
 # ============================================================================
-# Read waiting while the strict sequence passes half its range
+# Read waiting while the strict sequence runs ahead of its stamp
 # ============================================================================
+
+# AW is held once the accepted strict sequence is this far ahead of a queued stamp
+SEQ_HOLD = 1 << 14
+
+# Bulk writes in flight, well below the B slots, so only the hold can lower AWREADY
+BULK_WINDOW = 32
+
+# AWs offered past the hold point, and the cycles for which they must stay held
+HELD_OFFERS = 8
+HELD_CYCLES = 600
+
+# The last read to leave the AR queue in cycle m holds AWREADY low up to cycle m+3. It
+# leaves no earlier than the R beat that frees the tracker it needs, and sends READ no
+# earlier than m+1, so an offered AW is taken between those bounds.
+RESUME_AFTER_BEAT = 4
+RESUME_AFTER_READ = 3
+
+
+class HoldWatch:
+    """Records AW handshakes, AW stalls and R beats, in the cycles of the testbench monitor."""
+
+    def __init__(self, env):
+        self.aw = []
+        self.stalls = []
+        self.r = []
+        dut = env.dut
+        sample = env._monitor
+
+        def monitor():
+            sample()
+            fire = int(env.axi_fire.value)
+            if fire & FIRE_AW:
+                self.aw.append(env.cycle)
+            elif int(dut.s_axi_awvalid.value) and not int(dut.s_axi_awready.value):
+                self.stalls.append((env.cycle, len(env.ref.strict_txns), len(env.ref.writes),
+                                    env.b_count))
+            if fire & FIRE_R:
+                self.r.append(env.cycle)
+
+        env._monitor = monitor
+
 
 @cocotb.test()
 async def test_read_waits_across_sequence_wrap(dut):
-    ctl = await review_test(dut, max_cycles=400_000)
+    ctl = await review_test(dut, max_cycles=150_000)
+    env = ctl.env
+    home = ctl.home
     base = 0x0000_0B00_0000
     bulk_base = 0x0001_0000_0000
+    _, params = build_cfg_expected()
+    watch = HoldWatch(env)
+    check(not ctl.ref.writes, "the hold watch must see every AW of the test")
 
-    # Strict writes 1 and 2 commit, then reads stamped 2 are ordered but queued behind older reads
+    # Strict writes 1 and 2 commit, then reads stamped 2 stay in the AR queue behind older reads
     check(await ctl.write_line(base, awid=2) == RESP_OKAY, "strict write 1")
     check(await ctl.write_line(base + PAGE, awid=2) == RESP_OKAY, "strict write 2")
     reads, older_lines = await older_reads(ctl, base + 0x40_0000)
     stamp = 2
+    queued_lines = []
     for index, addr in enumerate((base, base + PAGE, base + 2 * PAGE)):
         event, txn = await accept_read(ctl, addr, arid=3 + index, stamp=stamp)
         reads.append((event, txn, RESP_OKAY, f"queued read {index} stamped {stamp}"))
+        queued_lines.append(line_of(addr))
+    check(len(ctl.ref.strict_txns) == stamp, f"{len(ctl.ref.strict_txns)} strict writes before the bulk")
 
-    # More strict writes commit than half the sequence range
-    # The AXI master warns of a deprecated field on every write, which would bury the log.
-    count = SEQ_SPACE // 2 + 1
+    # Strict AWs numbered 3 to stamp + 2^14 must all be accepted, with no stall on the way
+    # while B slots are free. The AXI master warns of a deprecated field on every write.
+    last = stamp + SEQ_HOLD
     pending = deque()
     with warnings.catch_warnings():
         warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\.axi")
-        for index in range(count):
-            while len(pending) >= 64:
+        for index in range(last - stamp):
+            while len(pending) >= BULK_WINDOW:
                 seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a bulk write")
                 check(seen == RESP_OKAY, f"bulk write: BRESP {seen}")
             pending.append(ctl.write_nowait(bulk_base + index * LINE_BYTES, awid=index % 8))
+        held = [ctl.write_nowait(bulk_base + (last - stamp + index) * LINE_BYTES, awid=index % 8)
+                for index in range(HELD_OFFERS)]
         while pending:
             seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a bulk write")
             check(seen == RESP_OKAY, f"bulk write: BRESP {seen}")
-    committed = stamp + count
-    check(len(ctl.ref.strict_txns) == committed, f"{len(ctl.ref.strict_txns)} strict writes, "
-                                                 f"expected {committed}")
-    check(reads_sent(ctl, older_lines) < len(older_lines),
-          "the older reads no longer fill the trackers, so the queued reads may have passed the gate")
+        await ctl.cycles(20)
 
-    # A later strict write fails and opens a window above every queued stamp
-    failing = await fail_strict(ctl, base + 3 * PAGE)
-    check(await ctl.wait_resp(failing) == RESP_SLVERR, f"strict write {committed + 1} with ERROR")
-    await window_open(ctl)
+        early = [stall for stall in watch.stalls
+                 if stall[1] < last and stall[2] - stall[3] < params["B_SLOTS"] - 1]
+        check(not early, f"AWREADY low with {early[0][1] if early else 0} strict AWs accepted, "
+                         f"before the hold at {last}, with B slots free")
+        check(len(ctl.ref.strict_txns) == last, f"{len(ctl.ref.strict_txns)} strict AWs accepted, "
+                                                f"the hold must stop them at {last}")
 
-    # R flows, and the queued reads must pass the gate with OKAY
-    await release_reads(ctl, reads, limit=10_000)
-    await clear(ctl, committed + 1)
-    check(await ctl.write_line(base + 4 * PAGE, awid=2) == RESP_OKAY, "strict write after the clear")
-    check(await ctl.read_line(base + 4 * PAGE, arid=3) == RESP_OKAY, "read after the clear")
+        # No AW of either class while the reads stay queued
+        await ctl.cycles(HELD_CYCLES)
+        check(len(ctl.ref.writes) == last, f"AW accepted past strict number {last} while reads "
+                                           f"stamped {stamp} were queued")
+        check(reads_sent(ctl, older_lines) < len(older_lines),
+              "the older reads no longer fill the trackers, so the queued reads may have left the queue")
+        check(not reads_sent(ctl, set(queued_lines)), "a queued read was sent while R was held")
+
+        # R flows, the queued reads leave and return data no older than strict writes 1 and 2
+        beats_before = len(watch.r)
+        await release_reads(ctl, reads, limit=10_000)
+        await ctl.until(lambda: len(ctl.ref.writes) > last, 2_000, "AW after the reads left the AR queue")
+        resumed = watch.aw[last]
+        last_read = max(cycle for cycle, op, _, line, _ in home.requests
+                        if op == REQ_READ and line == queued_lines[-1])
+        check(resumed <= last_read + RESUME_AFTER_READ,
+              f"AW resumed in cycle {resumed}, the last queued read sent READ in {last_read}")
+
+        # Every line split ahead of the last queued read holds a tracker until its R beat
+        ahead = len(older_lines) + len(queued_lines) - 1
+        freeing = watch.r[beats_before + ahead - params["RD_TRACKERS"]]
+        check(resumed >= freeing + RESUME_AFTER_BEAT,
+              f"AW resumed in cycle {resumed}, but the last queued read could not leave the AR "
+              f"queue before the R beat in cycle {freeing} freed a tracker")
+
+        # The offered writes complete, and traffic goes on
+        for event in held:
+            seen = await ctl.wait_resp(event, 2_000, "B of a write held by the sequence hold")
+            check(seen == RESP_OKAY, f"held write: BRESP {seen}")
+    check(await ctl.write_line(base + 4 * PAGE, awid=2) == RESP_OKAY, "strict write after the hold")
+    check(await ctl.read_line(base + 4 * PAGE, arid=3) == RESP_OKAY, "read after the hold")
     await finish(ctl)
 
 

@@ -159,8 +159,9 @@ CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
 KNOWN_ISSUES = {
     "test_fault_mix-small-51": ("RTL assertion a_merge_done_expected in the ordering engine when a strict partial "
                                 "line gets GRANT_DATA again after snoop cancels; not reduced"),
-    "test_read_waits_across_sequence_wrap-small-61": ("the read engine's a_gate_ordered assertion fires when reads "
-                                                      "that waited while 32,769 strict writes committed pass the gate"),
+    "test_read_waits_across_sequence_wrap-small-61": ("no sequence hold: AWs past strict number 16,386 are accepted "
+                                                      "while reads stamped 2 wait in the AR queue, and without the "
+                                                      "hold a_gate_ordered fires once 32,769 strict writes commit"),
 }
 
 
