@@ -14,9 +14,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBurstType
 
 from env import NODE_ID, Env
-from home import BRIDGE_RX_CREDITS, OUTBOUND, REQ_READ, HomeConfig
+from home import (BRIDGE_RX_CREDITS, DATI_READ_DATA, OUTBOUND, REQ_GRANT_FULL, REQ_GRANT_PART, REQ_READ,
+                  SNP_CANCELLED, HomeConfig)
 from home_faults import HELD, FaultHome, FaultRefModel
-from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR
+from refmodel import BURST_INCR, LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
 
 # ============================================================================
@@ -1580,6 +1581,462 @@ async def test_quiesce_by_register(dut):
 @cocotb.test()
 async def test_quiesce_with_aw_waiting(dut):
     await quiesce_case(dut, by_register=False, write_count=6)
+
+
+# ============================================================================
+# Quiesce request meeting the address channels
+# ============================================================================
+
+# A request episode is measured in rising edges. Sample k is taken at the falling edge
+# before edge k, so it holds the values that edge k samples.
+ACK_EARLIEST = 2
+ACK_AFTER_DRAIN = 16
+QUIESCE_OFFSETS = (0, 1, 2, 3)
+
+
+class QuiesceProbe:
+    """Per-edge record of the ports that the quiesce rules name, and the checks on them."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.edge = 0
+        self.register = 0
+        self.request = []
+        self.ack = []
+        self.awready = []
+        self.arready = []
+        self.awvalid = []
+        self.events = {name: [] for name in ("aw", "ar", "w", "b", "r", "rlast", "reqw_grant",
+                                              "reqw", "reqr", "dato", "snp", "rsps", "cancelled",
+                                              "rspc", "read_data", "apb")}
+        self.aw_beats = []
+        self.apb_reads = []
+        self.access = None
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        ctrl = offset("CTRL")
+        quiesce_bit = HDR["CTRL_QUIESCE_MASK"]
+        while True:
+            await FallingEdge(dut.clk)
+            self.edge += 1
+            edge = self.edge
+            in_reset = not int(dut.rst_n.value)
+
+            # Register source, set by the CTRL write that completes at this edge
+            psel = int(dut.apb_psel.value)
+            penable = int(dut.apb_penable.value)
+            if psel and penable and self.access is None:
+                self.access = (edge, int(dut.quiesce_ack.value))
+            if psel and penable and int(dut.apb_pready.value):
+                self.events["apb"].append(edge)
+                address = int(dut.apb_paddr.value) & ~3
+                if int(dut.apb_pwrite.value):
+                    if address == ctrl and int(dut.apb_pstrb.value) & 1:
+                        self.register = int(dut.apb_pwdata.value) & quiesce_bit
+                else:
+                    self.apb_reads.append((address, self.access[0], self.access[1],
+                                           int(dut.apb_prdata.value)))
+                self.access = None
+            self.request.append(int(dut.quiesce_req.value) | int(bool(self.register)))
+            self.ack.append(0 if in_reset else int(dut.quiesce_ack.value))
+            self.awready.append(0 if in_reset else int(dut.s_axi_awready.value))
+            self.arready.append(0 if in_reset else int(dut.s_axi_arready.value))
+            self.awvalid.append(0 if in_reset else int(dut.s_axi_awvalid.value))
+            if in_reset:
+                continue
+
+            # AXI handshakes
+            if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
+                self.events["aw"].append(edge)
+                self.aw_beats.append((edge, int(dut.s_axi_awlen.value) + 1))
+            if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+                self.events["ar"].append(edge)
+            if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
+                self.events["w"].append(edge)
+            if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
+                self.events["b"].append(edge)
+            if int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value):
+                self.events["r"].append(edge)
+                if int(dut.s_axi_rlast.value):
+                    self.events["rlast"].append(edge)
+
+            # Fabric lanes
+            if int(dut.reqw_valid.value):
+                self.events["reqw"].append(edge)
+                if int(dut.reqw_op.value) in (REQ_GRANT_FULL, REQ_GRANT_PART):
+                    self.events["reqw_grant"].append(edge)
+            if int(dut.reqr_valid.value):
+                self.events["reqr"].append(edge)
+            if int(dut.dato_valid.value):
+                self.events["dato"].append(edge)
+            if int(dut.snp_valid.value):
+                self.events["snp"].append(edge)
+            if int(dut.rsps_valid.value):
+                self.events["rsps"].append(edge)
+                if int(dut.rsps_status.value) == SNP_CANCELLED:
+                    self.events["cancelled"].append(edge)
+            if int(dut.rspc_valid.value):
+                self.events["rspc"].append(edge)
+            if int(dut.dati_valid.value) and int(dut.dati_op.value) == DATI_READ_DATA:
+                self.events["read_data"].append(edge)
+
+    def level(self, edge):
+        return self.request[edge - 1] if edge >= 1 else 0
+
+    def ack_at(self, edge):
+        return self.ack[edge - 1]
+
+    def count(self, name, first, last):
+        return len([edge for edge in self.events[name] if first <= edge <= last])
+
+    def episodes(self):
+        """(R, D) of every request; D is None while the request is still high."""
+        found = []
+        rise = None
+        for edge in range(1, self.edge + 1):
+            if self.level(edge) and rise is None:
+                rise = edge
+            elif not self.level(edge) and rise is not None:
+                found.append((rise, edge))
+                rise = None
+        if rise is not None:
+            found.append((rise, None))
+        return found
+
+    def check_always(self):
+        """Rules that hold in every cycle, whatever the request."""
+        problems = []
+        for edge in range(1, self.edge + 1):
+            if self.ack_at(edge) and (self.awready[edge - 1] or self.arready[edge - 1]):
+                problems.append(f"edge {edge}: quiesce_ack_o high with AWREADY or ARREADY high")
+                break
+        beats = 0
+        taken = iter(self.aw_beats)
+        pending = next(taken, None)
+        for edge in self.events["w"]:
+            while pending is not None and pending[0] <= edge:
+                beats += pending[1]
+                pending = next(taken, None)
+            if self.count("w", 1, edge) > beats:
+                problems.append(f"edge {edge}: W beat taken beyond the beats of the AWs accepted")
+                break
+        for edge in range(1, self.edge + 1):
+            if self.ack_at(edge) and any(edge in self.events[name] for name in ("reqw", "reqr", "dato")):
+                problems.append(f"edge {edge}: REQ.W, REQ.R or DAT.O sent while quiesce_ack_o was high")
+                break
+        for edge in self.events["cancelled"]:
+            if self.ack_at(edge):
+                problems.append(f"edge {edge}: snoop answered CANCELLED while quiesce_ack_o was high")
+        return problems
+
+    def check_episode(self, rise, drop):
+        """Rules of one request from its edge R to its edge D."""
+        problems = []
+        what = f"request R={rise} D={drop}"
+        end = drop if drop is not None else self.edge
+
+        # No AW or AR after R, readies low from R+1 to D
+        for name in ("aw", "ar"):
+            late = [edge for edge in self.events[name] if rise < edge <= end]
+            if late:
+                problems.append(f"{what}: {name.upper()} accepted at edge {late[0]}")
+        low = [edge for edge in range(rise + 1, end + 1)
+               if self.awready[edge - 1] or self.arready[edge - 1]]
+        if low:
+            problems.append(f"{what}: AWREADY or ARREADY sampled high at edge {low[0]}")
+
+        # Acknowledge edges
+        high = [edge for edge in range(rise, end + 1) if self.ack_at(edge)]
+        if not high:
+            return problems, None
+        risen = high[0] - 1
+        if risen < rise + ACK_EARLIEST:
+            problems.append(f"{what}: acknowledge rose at edge {risen}, before R+{ACK_EARLIEST}")
+        gaps = [edge for edge in range(high[0], end + 1) if not self.ack_at(edge)]
+        if gaps:
+            problems.append(f"{what}: acknowledge fell at edge {gaps[0] - 1} while requested")
+        if drop is not None and drop + 1 <= self.edge and self.ack_at(drop + 1):
+            problems.append(f"{what}: acknowledge still sampled high at D+1")
+
+        # Drain conditions at the edge the acknowledge rose
+        aw_before = self.count("aw", 1, rise)
+        ar_before = self.count("ar", 1, rise)
+        beats = sum(count for edge, count in self.aw_beats if edge <= rise)
+        drained = {
+            "W beats": (self.count("w", 1, risen), beats),
+            "B handshakes": (self.count("b", 1, risen), aw_before),
+            "last R beats": (self.count("rlast", 1, risen), ar_before),
+            "COMP per COMMIT": (self.count("rspc", 1, risen), self.count("dato", 1, risen)),
+            "READ_DATA per READ": (self.count("read_data", 1, risen), self.count("reqr", 1, risen)),
+            "grant requests ended": (self.count("dato", 1, risen) + self.count("cancelled", 1, risen),
+                                     self.count("reqw_grant", 1, risen)),
+            "snoops answered": (self.count("rsps", 1, risen - 1), self.count("snp", 1, risen - 1)),
+        }
+        for name, (seen, needed) in drained.items():
+            if seen != needed:
+                problems.append(f"{what}: acknowledge rose at edge {risen} with {name} {seen} of {needed}")
+
+        # Rise no later than 16 edges after the last drain event
+        last = max([edge for name in ("w", "b", "r", "rspc", "read_data", "rsps", "snp", "dato", "reqw", "reqr")
+                    for edge in self.events[name] if edge <= risen] + [0])
+        if risen > max(last + ACK_AFTER_DRAIN, rise + ACK_EARLIEST):
+            problems.append(f"{what}: acknowledge rose at edge {risen}, the last drain event was at {last}")
+        return problems, risen
+
+    def first_after(self, name, edge):
+        return next((seen for seen in self.events[name] if seen > edge), None)
+
+
+class QuiesceBench:
+    """Raw AW and W sources and a paused AR source, so a test sets the cycle each one starts."""
+
+    def __init__(self, ctl):
+        self.ctl = ctl
+        self.env = ctl.env
+        self.dut = ctl.dut
+        self.probe = QuiesceProbe(ctl.dut)
+        self.writes = []
+        self.reads = []
+        self.failures = []
+
+    def note(self, condition, message):
+        """A failed check is kept, so the later rounds still run."""
+        if not condition:
+            self.env.log.error(message)
+            self.failures.append(message)
+
+    def hold_address(self):
+        self.env.raw.aw.pause = True
+        self.env.axi_read.ar_channel.pause = True
+
+    def release_address(self):
+        self.env.raw.aw.pause = False
+        self.env.axi_read.ar_channel.pause = False
+
+    def write(self, addr, beats, awid):
+        """Full-line burst of `beats` lines, expected OKAY."""
+        data = self.env.beats_for(addr, beats - 1, 6, BURST_INCR)
+        event = self.env.raw_write(awid, addr, beats - 1, 6, BURST_INCR, data)
+        self.writes.append((event, addr))
+        return event
+
+    def read(self, addr, lines, arid):
+        event = self.ctl.read_nowait(addr, lines * LINE_BYTES, arid=arid)
+        self.reads.append((event, addr))
+        return event
+
+    async def request(self, source, level):
+        # The pin changes just after a rising edge, as the sources drive, so the probe's next
+        # sample shows the value that the next edge samples
+        if source == "pin":
+            await RisingEdge(self.dut.clk)
+            self.dut.quiesce_req.value = level
+        else:
+            await self.ctl.write_reg("CTRL", HDR["CTRL_QUIESCE_MASK"] if level else 0)
+
+    async def finish(self):
+        for event, addr in self.writes:
+            check(await event.wait() == RESP_OKAY, f"write 0x{addr:x} across quiesce")
+        for event, addr in self.reads:
+            check(await self.ctl.wait_resp(event, 5_000, f"R for read 0x{addr:x}") == RESP_OKAY,
+                  f"read 0x{addr:x} across quiesce")
+        self.failures += self.probe.check_always()
+        await self.ctl.finish()
+        check(not self.failures, f"{len(self.failures)} checks failed: " + " | ".join(self.failures[:12]))
+
+
+async def quiesce_bench(dut, **home):
+    cfg = HomeConfig(**home)
+    ctl = Control(dut, int(os.environ.get("COCOTB_RANDOM_SEED", "1")), cfg)
+    ctl.env.writer_kind = "raw"
+    await ctl.start()
+    dut.quiesce_req.value = 0
+    return QuiesceBench(ctl)
+
+
+async def start_together(bench, source, lead, apb_latency):
+    """Start AW and AR, and raise the request so that R comes `lead` edges after their first edge.
+
+    Returns the edge R seen by the probe.
+    """
+    probe = bench.probe
+    dut = bench.dut
+
+    # Actions just after the probe's sample. Sources released there, and the pin, drive from
+    # the next rising edge, so both show at the next sample. A register write started there
+    # completes apb_latency edges on.
+    start = probe.edge + 4
+    actions = {start: ["address"]}
+    request_at = start + 1 + lead - (apb_latency if source == "register" else 1)
+    actions.setdefault(request_at, []).append("request")
+    for when in sorted(actions):
+        while probe.edge < when:
+            await after_sample(dut)
+        for action in actions[when]:
+            if action == "address":
+                bench.release_address()
+            else:
+                cocotb.start_soon(bench.request(source, 1))
+    await bench.ctl.until(lambda: any(probe.level(edge) for edge in range(start, probe.edge + 1)),
+                          50, "quiesce request sampled")
+    return next(edge for edge in range(start, probe.edge + 1) if probe.level(edge))
+
+
+async def after_sample(dut):
+    await FallingEdge(dut.clk)
+    await Timer(1, unit="ps")
+
+
+async def measure_apb_latency(bench):
+    """Edges from a register write started just after a sample to its completing edge."""
+    probe = bench.probe
+    await after_sample(bench.dut)
+    start = probe.edge
+    await bench.ctl.write_reg("SCRATCH", 0)
+    return probe.events["apb"][-1] - start
+
+
+async def drop_request(bench, source, rise):
+    """Drop the request and return its edge D."""
+    probe = bench.probe
+    await after_sample(bench.dut)
+    await bench.request(source, 0)
+    await bench.ctl.until(lambda: not probe.level(probe.edge), 20, "request drop sampled")
+    return next(drop for seen, drop in probe.episodes() if seen == rise)
+
+
+@cocotb.test()
+async def test_quiesce_request_meets_valid(dut):
+    bench = await quiesce_bench(dut, grant_latency=(10, 30), read_latency=(10, 30), snoop_rate=0.1,
+                                enforce_snoop_bound=True)
+    ctl = bench.ctl
+    probe = bench.probe
+    latency = await measure_apb_latency(bench)
+    base = 0x0000_1200_0000
+    rounds = 0
+    for source in ("pin", "register"):
+        for lead in QUIESCE_OFFSETS:
+            region = base + rounds * 0x10_0000
+            rounds += 1
+            what = f"{source}, request {lead} edges after the first AW and AR"
+
+            # Six one-line writes and six reads wait at the sources, then start together. Each
+            # write has one W beat, so W keeps up with AW.
+            bench.hold_address()
+            for index in range(6):
+                bench.write(region + index * 0x400, 1, awid=index % 3)
+                bench.read(region + 0x8000 + index * 0x400, 2, arid=4 + index % 2)
+            await ctl.cycles(10)
+            first_aw = len(probe.events["aw"])
+            first_ar = len(probe.events["ar"])
+            rise = await start_together(bench, source, lead, latency)
+            await ctl.cycles(4)
+
+            # AWREADY and ARREADY are free until R, so one AW and one AR go at every edge
+            aws = probe.events["aw"][first_aw:]
+            ars = probe.events["ar"][first_ar:]
+            bench.note(aws == list(range(rise - lead, rise + 1)),
+                  f"{what}: AW handshakes at {aws}, R={rise}, AWVALID {probe.awvalid[rise - 4:rise + 4]} "
+                  f"AWREADY {probe.awready[rise - 4:rise + 4]} from edge {rise - 3}")
+            bench.note(ars == list(range(rise - lead, rise + 1)), f"{what}: AR handshakes at {ars}, R={rise}")
+
+            # Drain, then the acknowledge holds while requested
+            await ctl.until(lambda: int(dut.quiesce_ack.value), 3_000, f"{what}: quiesce_ack")
+            status = await ctl.read_reg("STATUS")
+            _, _, ack, rdata = probe.apb_reads[-1]
+            bench.note(field(rdata, "STATUS", "QUIESCE_ACK") == ack,
+                  f"{what}: STATUS.QUIESCE_ACK reads {field(rdata, 'STATUS', 'QUIESCE_ACK')}, "
+                  f"quiesce_ack_o was {ack} in the first access cycle")
+            bench.note(field(status, "STATUS", "WR_IDLE") and field(status, "STATUS", "RD_IDLE"),
+                  f"{what}: STATUS not idle while acknowledged")
+            await ctl.cycles(30)
+
+            # Release, the waiting AW and AR go at D+1
+            drop = await drop_request(bench, source, rise)
+            await ctl.cycles(4)
+            bench.note(probe.first_after("aw", rise) == drop + 1,
+                  f"{what}: first AW after D={drop} at {probe.first_after('aw', rise)}")
+            bench.note(probe.first_after("ar", rise) == drop + 1,
+                  f"{what}: first AR after D={drop} at {probe.first_after('ar', rise)}")
+            for event, _ in bench.writes + bench.reads:
+                await event.wait()
+            problems, risen = probe.check_episode(rise, drop)
+            bench.note(risen is not None, f"{what}: no acknowledge in R={rise} D={drop}")
+            bench.failures += [f"{what}: {problem}" for problem in problems]
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_quiesce_ack_waits_for_inputs(dut):
+    bench = await quiesce_bench(dut, grant_latency=(10, 30), read_latency=(10, 30))
+    ctl = bench.ctl
+    env = ctl.env
+    probe = bench.probe
+    latency = await measure_apb_latency(bench)
+    base = 0x0000_1300_0000
+    rounds = 0
+    for source in ("pin", "register"):
+        for lead in (0, 1):
+            region = base + rounds * 0x10_0000
+            rounds += 1
+
+            # One four-line AW with its W beats held back and one read with R held, then a
+            # second AW and AR that the request must keep waiting
+            bench.hold_address()
+            env.raw.w.pause = True
+            env.axi_read.r_channel.pause = True
+            write = bench.write(region, 4, awid=1)
+            read = bench.read(region + 0x8000, 2, arid=2)
+            await ctl.cycles(10)
+            first_aw = len(probe.events["aw"])
+            first_ar = len(probe.events["ar"])
+            first_w = len(probe.events["w"])
+            rise = await start_together(bench, source, lead, latency)
+            what = f"{source}, request {lead} edges after the AW and AR"
+            later_write = bench.write(region + 0x1000, 1, awid=3)
+            later_read = bench.read(region + 0x9000, 1, arid=3)
+            await ctl.cycles(4)
+            bench.note(probe.events["aw"][first_aw:] == [rise - lead],
+                  f"{what}: AW handshakes {probe.events['aw'][first_aw:]}, R={rise}")
+            bench.note(probe.events["ar"][first_ar:] == [rise - lead],
+                  f"{what}: AR handshakes {probe.events['ar'][first_ar:]}, R={rise}")
+
+            # Neither held input lets the acknowledge rise
+            await ctl.cycles(80)
+            bench.note(not any(probe.ack_at(edge) for edge in range(rise, probe.edge + 1)),
+                  f"{what}: quiesce_ack_o rose with the W beats held back")
+            bench.note(len(probe.events["w"]) == first_w, f"{what}: W beat taken while WVALID was low")
+            env.raw.w.pause = False
+            await ctl.until(lambda: write.event.is_set(), 2_000, f"{what}: B of the held write")
+            w_taken = probe.events["w"][-1]
+            bench.note(len(probe.events["w"]) - first_w == 4, f"{what}: {len(probe.events['w']) - first_w} "
+                                                         f"W beats taken during quiesce, expected 4")
+            await ctl.cycles(60)
+            bench.note(not any(probe.ack_at(edge) for edge in range(rise, probe.edge + 1)),
+                  f"{what}: quiesce_ack_o rose with R held")
+            env.axi_read.r_channel.pause = False
+            await ctl.until(lambda: read.is_set(), 2_000, f"{what}: R of the held read")
+            await ctl.until(lambda: int(dut.quiesce_ack.value), 200, f"{what}: quiesce_ack")
+            bench.note(not later_write.event.is_set() and not later_read.is_set(),
+                  f"{what}: a transfer offered after R ran during quiesce")
+            bench.note(w_taken > rise, f"{what}: the held W beats were taken before R")
+            await ctl.cycles(20)
+
+            # Drop, the later AW and AR go at D+1
+            drop = await drop_request(bench, source, rise)
+            await ctl.cycles(4)
+            bench.note(probe.first_after("aw", rise) == drop + 1,
+                  f"{what}: first AW after D={drop} at {probe.first_after('aw', rise)}")
+            bench.note(probe.first_after("ar", rise) == drop + 1,
+                  f"{what}: first AR after D={drop} at {probe.first_after('ar', rise)}")
+            for event, _ in bench.writes + bench.reads:
+                await event.wait()
+            problems, risen = probe.check_episode(rise, drop)
+            bench.note(risen is not None, f"{what}: no acknowledge in R={rise} D={drop}")
+            bench.failures += [f"{what}: {problem}" for problem in problems]
+    await bench.finish()
 
 
 # ============================================================================

@@ -43,6 +43,8 @@ SMALL_TESTS = [
     "test_quiesce_with_aw_waiting",
     "test_reset_under_traffic",
     "test_reset_clears_contain_and_quiesce",
+    "test_quiesce_request_meets_valid",
+    "test_quiesce_ack_waits_for_inputs",
 ]
 
 CASES = (
@@ -59,7 +61,12 @@ CASES = (
 )
 
 # Failing cases accepted for now, each with its reason
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_quiesce_request_meets_valid-small-31": ("quiesce_ack_o falls an edge late: it is still sampled high at "
+                                                  "D+1, in the cycle in which AWREADY and ARREADY are high again"),
+    "test_quiesce_ack_waits_for_inputs-small-31": ("quiesce_ack_o falls an edge late: it is still sampled high at "
+                                                   "D+1, in the cycle in which AWREADY and ARREADY are high again"),
+}
 
 
 def case_id(case):
