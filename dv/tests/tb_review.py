@@ -354,6 +354,8 @@ async def test_read_waits_across_sequence_wrap(dut):
         # Every line split ahead of the last queued read holds a tracker until its R beat
         ahead = len(older_lines) + len(queued_lines) - 1
         freeing = watch.r[beats_before + ahead - params["RD_TRACKERS"]]
+        env.log.info("AW held after strict number %d, resumed in cycle %d, tracker freed in cycle %d, "
+                     "last queued READ in cycle %d", last, resumed, freeing, last_read)
         check(resumed >= freeing + RESUME_AFTER_BEAT,
               f"AW resumed in cycle {resumed}, but the last queued read could not leave the AR "
               f"queue before the R beat in cycle {freeing} freed a tracker")
