@@ -2040,6 +2040,43 @@ async def test_quiesce_ack_waits_for_inputs(dut):
 
 
 # ============================================================================
+# AW acceptance ahead of its W beats
+# ============================================================================
+
+# Well below the B slots of every build, so AWREADY has no reason to fall
+AW_AHEAD = 8
+
+
+@cocotb.test()
+async def test_aw_ready_with_w_held(dut):
+    bench = await quiesce_bench(dut, **FAST_HOME)
+    ctl = bench.ctl
+    env = ctl.env
+    probe = bench.probe
+    base = 0x0000_1400_0000
+
+    # Four-line AWs back to back while WVALID stays low
+    bench.hold_address()
+    env.raw.w.pause = True
+    for index in range(AW_AHEAD):
+        bench.write(base + index * 0x400, 4, awid=index % 4)
+    await ctl.cycles(10)
+    first = len(probe.events["aw"])
+    await after_sample(dut)
+    start = probe.edge
+    bench.release_address()
+    await ctl.cycles(AW_AHEAD + 20)
+    aws = probe.events["aw"][first:]
+    bench.note(aws == list(range(start + 1, start + 1 + AW_AHEAD)),
+               f"AW handshakes at {aws} from edge {start + 1} with B slots free, AWREADY "
+               f"{probe.awready[start:start + AW_AHEAD]}")
+
+    # W beats follow, and every write completes
+    env.raw.w.pause = False
+    await bench.finish()
+
+
+# ============================================================================
 # Reset
 # ============================================================================
 
