@@ -63,10 +63,6 @@ CASES = (
 
 # Failing cases accepted for now, each with its reason
 KNOWN_ISSUES = {
-    "test_quiesce_request_meets_valid-small-31": ("quiesce_ack_o falls an edge late: it is still sampled high at "
-                                                  "D+1, in the cycle in which AWREADY and ARREADY are high again"),
-    "test_quiesce_ack_waits_for_inputs-small-31": ("quiesce_ack_o falls an edge late: it is still sampled high at "
-                                                   "D+1, in the cycle in which AWREADY and ARREADY are high again"),
     "test_aw_ready_with_w_held-small-31": ("AWREADY falls after three AWs whose W beats have not arrived, with B "
                                            "slots free; the specification names only B slots, quiesce and the "
                                            "sequence hold as reasons for a low AWREADY"),
