@@ -43,6 +43,9 @@ SMALL_TESTS = [
     "test_quiesce_with_aw_waiting",
     "test_reset_under_traffic",
     "test_reset_clears_contain_and_quiesce",
+    "test_quiesce_request_meets_valid",
+    "test_quiesce_ack_waits_for_inputs",
+    "test_aw_ready_with_w_held",
 ]
 
 CASES = (
@@ -59,7 +62,11 @@ CASES = (
 )
 
 # Failing cases accepted for now, each with its reason
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_aw_ready_with_w_held-small-31": ("AWREADY falls after three AWs whose W beats have not arrived, with B "
+                                           "slots free; the specification names only B slots, quiesce and the "
+                                           "sequence hold as reasons for a low AWREADY"),
+}
 
 
 def case_id(case):

@@ -156,14 +156,13 @@ CASES += [("tb_review", "test_window_opens_with_clear", build_name, 62)
           for build_name in ("small", "small_no_merge", "small_no_relaxed")]
 CASES += [("tb_review", "test_read_held_past_clear_relaxed_fail", build_name, 62)
           for build_name in ("small", "small_no_merge")]
+CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
+          for build_name in ("small", "small_no_relaxed")]
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
     "test_fault_mix-small-51": ("RTL assertion a_merge_done_expected in the ordering engine when a strict partial "
                                 "line gets GRANT_DATA again after snoop cancels; not reduced"),
-    "test_read_waits_across_sequence_wrap-small-61": ("the test waits for every B before it releases RREADY, and the "
-                                                      "sequence hold now stops AW once the queued reads have 16,384 "
-                                                      "strict AWs ahead of them, so a B wait times out"),
 }
 
 
