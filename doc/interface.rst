@@ -129,7 +129,7 @@ Port                  Dir Width Description
 ``s_axi_awregion_i``  in  4     accepted and ignored
 ``s_axi_awuser_i``    in  1     1 marks a relaxed write, ignored when ``RELAXED_EN`` is 0
 ``s_axi_awvalid_i``   in  1     valid
-``s_axi_awready_o``   out 1     ready, low while no B slot is free, AW is blocked by quiesce or the sequence hold applies
+``s_axi_awready_o``   out 1     ready, low while no B slot is free, the AW input stage is full, AW is blocked by quiesce or the sequence hold applies
 ===================== === ===== =========================================================
 
 The write data and write response channels are listed below. W beats carry no
@@ -505,6 +505,14 @@ its AW. Each AW takes a B slot, and AWREADY is low while no B slot is free
 and while the sequence hold of section 5.1 applies. Strict AWs are numbered
 in acceptance order by a 16-bit strict sequence number. The first strict AW
 after reset gets number 1.
+
+The line walker holds the AW whose W beats are being taken, and up to two
+more AWs wait in the AW input stage, so at most three accepted AWs wait for W
+beats. AWREADY is low while the input stage holds two AWs. The walker takes
+the next AW from the input stage at the edge at which the last W beat of the
+walked AW is accepted, or at a later edge while no B slot is free, and
+AWREADY is high again from the cycle after that edge unless another rule of
+this section holds it low.
 
 The address of every beat follows the AXI rules for INCR and WRAP bursts,
 including an unaligned first beat and narrow sizes. Each beat is written into
