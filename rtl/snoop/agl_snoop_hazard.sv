@@ -459,8 +459,10 @@ module agl_snoop_hazard
   // cancels it there. A GRANT_DATA due on the grant port in this cycle goes
   // there, and every other grant goes with the query. The head therefore
   // keeps a grant that is still queued behind GRANT_DATA.
-  assign s2_retire_now = retire_valid_i && (rec_sel(retire_i.rec) == s2_rec_q);
-  assign s2_retire = s2_retire_now || (retire_valid_q && (retire_rec == s2_rec_q));
+  assign s2_retire_now = retire_valid_i && (rec_sel(retire_i.rec) == s2_rec_q) &&
+      (retire_i.trk == query_trk_q);
+  assign s2_retire = s2_retire_now ||
+      (retire_valid_q && (retire_rec == s2_rec_q) && (retire_q.trk == query_trk_q));
   assign snoop_grant = s2_owner && (s2_state == REC_GRANTED) && gpend_q[s2_rec_q] && !s2_retire;
   assign query_grant = snoop_grant && !snoop_gdata;
   assign snp_query_grant_o = query_grant;
@@ -696,8 +698,10 @@ module agl_snoop_hazard
       .request_hold_i  (hold_vec),
       .retire_now_i    (retire_valid_i),
       .retire_now_rec_i(rec_sel(retire_i.rec)),
+      .retire_now_trk_i(retire_i.trk),
       .retire_valid_i  (retire_valid_q),
       .retire_rec_i    (retire_rec),
+      .retire_trk_i    (retire_q.trk),
       .grant_hold_i    (effect_requeue_q),
       .grant_hold_rec_i(effect_rec_q),
       .request_sent_o  (request_sent),

@@ -28,8 +28,10 @@ module agl_snoop_request
     input logic [LINE_RECORDS-1:0] request_hold_i,
     input logic                    retire_now_i,
     input logic [    REC_BITS-1:0] retire_now_rec_i,
+    input wr_trk_t                 retire_now_trk_i,
     input logic                    retire_valid_i,
     input logic [    REC_BITS-1:0] retire_rec_i,
+    input wr_trk_t                 retire_trk_i,
     input logic                    grant_hold_i,
     input logic [    REC_BITS-1:0] grant_hold_rec_i,
 
@@ -247,9 +249,15 @@ module agl_snoop_request
   // registered copy both block it, because the record state clears the
   // waiting grant only two cycles after the tracker retired. A grant that a
   // snoop dropped last cycle is blocked as well.
+  //
+  // A retire blocks only when the record still links the retiring tracker.
+  // A failed line's record ends before its tracker retires and can be taken
+  // by a newer line, and that line's GRANT_DATA must not lose the port,
+  // because its merge runs regardless.
   function automatic logic blocked(rec_sel_t rec);
-    return (retire_now_i && (retire_now_rec_i == rec)) ||
-        (retire_valid_i && (retire_rec_i == rec)) || (grant_hold_i && (grant_hold_rec_i == rec));
+    return (retire_now_i && (retire_now_rec_i == rec) && (retire_now_trk_i == trk_i[rec])) ||
+        (retire_valid_i && (retire_rec_i == rec) && (retire_trk_i == trk_i[rec])) ||
+        (grant_hold_i && (grant_hold_rec_i == rec));
   endfunction
 
   function automatic logic snooped(rec_sel_t rec);
@@ -335,6 +343,8 @@ module agl_snoop_request
       a_gdata_in_time,
       gdata_valid_q |-> (send_valid && (send_rec == gdata_rec_q)) || !gpend_i[gdata_rec_q] || blocked(
       gdata_rec_q))
+  `AGL_ASSERT(a_merging_grant_in_time,
+              (grant_valid_o && grant_o.merging) |-> (gdata_ready && (send_rec == gdata_rec_q)))
   `AGL_ASSERT(a_grant_waiting, grant_valid_o |-> gpend_i[send_rec])
   `AGL_ASSERT(a_snoop_grant_waiting, snoop_grant_i |-> (snoop_valid_i && gpend_i[snoop_rec_i]))
   `AGL_ASSERT(a_snoop_grant_once,
