@@ -136,13 +136,15 @@ module agl_wr_order_fv
   // ==========================================================================
   // Kept from the inputs alone: allocation, line close, grant, merge,
   // failure and snoop decisions, and the retire events seen at the output.
-  // Here merging means a merge done is owed, which a drop does not cancel.
+  // Here merging means a merge done may still come. The merge engine
+  // discards a dropped merge, so a done can meet a drop only in one cycle.
 
   shadow_state_e                                    shadow_q   [WR_TRACKERS];
   logic          [WR_TRACKERS-1:0]                  strict_q;
   logic          [WR_TRACKERS-1:0]                  empty_q;
   logic          [WR_TRACKERS-1:0]                  granted_q;
   logic          [WR_TRACKERS-1:0]                  merging_q;
+  logic          [WR_TRACKERS-1:0]                  abandoned_q;
   logic          [WR_TRACKERS-1:0]                  failed_q;
   logic          [WR_TRACKERS-1:0]                  forced_q;
   logic          [WR_TRACKERS-1:0][WR_TRACKERS-1:0] older_q;
@@ -168,13 +170,14 @@ module agl_wr_order_fv
       for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
         shadow_q[t] <= SH_FREE;
       end
-      strict_q  <= '0;
-      empty_q   <= '0;
-      granted_q <= '0;
-      merging_q <= '0;
-      failed_q  <= '0;
-      forced_q  <= '0;
-      older_q   <= '0;
+      strict_q    <= '0;
+      empty_q     <= '0;
+      granted_q   <= '0;
+      merging_q   <= '0;
+      abandoned_q <= '0;
+      failed_q    <= '0;
+      forced_q    <= '0;
+      older_q     <= '0;
     end else begin
       if (retire_valid) begin
         shadow_q[retire_idx]  <= SH_FREE;
@@ -187,13 +190,14 @@ module agl_wr_order_fv
         shadow_q[pop_idx] <= SH_FILL;
       end
       if (line_valid_i) begin
-        shadow_q[line_idx]  <= SH_ENTERED;
-        strict_q[line_idx]  <= line_i.strict;
-        empty_q[line_idx]   <= (line_i.mask == '0) || line_i.rejected;
-        granted_q[line_idx] <= 1'b0;
-        merging_q[line_idx] <= 1'b0;
-        failed_q[line_idx]  <= 1'b0;
-        forced_q[line_idx]  <= 1'b0;
+        shadow_q[line_idx]    <= SH_ENTERED;
+        strict_q[line_idx]    <= line_i.strict;
+        empty_q[line_idx]     <= (line_i.mask == '0) || line_i.rejected;
+        granted_q[line_idx]   <= 1'b0;
+        merging_q[line_idx]   <= 1'b0;
+        abandoned_q[line_idx] <= 1'b0;
+        failed_q[line_idx]    <= 1'b0;
+        forced_q[line_idx]    <= 1'b0;
         for (int unsigned j = 0; j < WR_TRACKERS; j++) begin
           older_q[line_idx][j] <= (shadow_q[j] == SH_ENTERED) && (idx_t'(j) != line_idx);
           older_q[j][line_idx] <= 1'b0;
@@ -211,8 +215,9 @@ module agl_wr_order_fv
       end
       if (snp_query_valid_i && snp_drop_i) begin
         granted_q[query_idx] <= 1'b0;
-        if (grant_valid_i && (grant_idx == query_idx)) begin
-          merging_q[query_idx] <= grant_i.merging;
+        merging_q[query_idx] <= 1'b0;
+        if (merging_q[query_idx] || (grant_valid_i && (grant_idx == query_idx) && grant_i.merging)) begin
+          abandoned_q[query_idx] <= 1'b1;
         end
       end
       if (snp_query_valid_i && snp_force_i) begin
@@ -352,11 +357,10 @@ module agl_wr_order_fv
 
   // bounded head commit: a head that is granted and merged, or holds no
   // grant and is failed or empty, retires within HEAD_BOUND cycles while
-  // DAT.O has credit in every cycle. A failed head counts even while the
-  // done of a merge that a drop abandoned is still owed. At four trackers
-  // the worst case is three forced commits of younger relaxed lines, one
-  // cycle locked out by a snoop on the head itself, then select and two
-  // pipeline stages, so 7 is the smallest bound that holds.
+  // DAT.O has credit in every cycle. At four trackers the worst case is
+  // three forced commits of younger relaxed lines, one cycle locked out by
+  // a snoop on the head itself, then select and two pipeline stages, so 7
+  // is the smallest bound that holds.
   logic                   head_ready;
   logic                   head_waiting;
   logic [COUNT_WIDTH-1:0] head_wait_q;
@@ -410,7 +414,8 @@ module agl_wr_order_fv
       cover (snp_query_valid_i && query_busy);
       cover (snp_query_valid_i && snp_drop_i && strict_q[query_idx]);
       cover (head_wait_q == COUNT_WIDTH'(3));
-      cover (retire_valid && failed_q[retire_idx] && merging_q[retire_idx]);
+      cover (retire_valid && failed_q[retire_idx] && abandoned_q[retire_idx]);
+      cover (merge_done_valid_i && snp_query_valid_i && snp_drop_i && (merge_idx == query_idx));
     end
   end
 

@@ -249,6 +249,7 @@ class OrderBench(CycleBench):
             elif action == "drop":
                 # The merge of a dropped grant is abandoned, so no merge_done follows it
                 self.merge_due = [item for item in self.merge_due if item[1] != trk]
+                self.merges = deque(item for item in self.merges if item[0] != trk)
                 model.drop(now, trk)
                 if self.auto_grant:
                     self.schedule_grant(model.live[trk])

@@ -17,6 +17,9 @@ module agl_merge
     input line_data_t gdata_i,
     input logic       gdata_poison_i,
 
+    input logic    abandon_valid_i,
+    input wr_trk_t abandon_trk_i,
+
     output logic       wmask_re_o,
     output wr_trk_t    wmask_raddr_o,
     input  line_mask_t wmask_rdata_i,
@@ -64,17 +67,23 @@ module agl_merge
   // ==========================================================================
   // Merge stage
   // ==========================================================================
+  // A snoop that drops the grant while its data is in the capture stage
+  // abandons the merge, and no write or done follows. A later grant of the
+  // same tracker can therefore never take this done as its own.
 
+  logic       capture_abandoned;
   logic       merge_valid_q;
   wr_trk_t    merge_trk_q;
   logic       merge_poison_q;
   line_data_t merge_data_q;
 
+  assign capture_abandoned = abandon_valid_i && (abandon_trk_i == capture_trk_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_valid_q <= 1'b0;
     end else begin
-      merge_valid_q <= capture_valid_q;
+      merge_valid_q <= capture_valid_q && !capture_abandoned;
     end
   end
 
@@ -93,7 +102,9 @@ module agl_merge
   assign mwr_be_o     = ~wmask_rdata_i;
 
   // Done goes out with the write. The slot is updated at the end of this
-  // cycle, before any commit can select the tracker and read it.
+  // cycle, before any commit can select the tracker and read it. A drop in
+  // this cycle still lets the write and the done go, and the ordering engine
+  // does not take that done.
   assign done_valid_o = merge_valid_q;
   always_comb begin
     done_o        = '0;
@@ -116,12 +127,21 @@ module agl_merge
 
   `AGL_ASSERT(a_read_follows_grant, gdata_valid_i |=> wmask_re_o && (wmask_raddr_o == $past
                                     (gdata_trk_i)))
-  `AGL_ASSERT(a_write_follows_read, wmask_re_o |=> mwr_we_o && (mwr_addr_o == $past(wmask_raddr_o)))
+  `AGL_ASSERT(a_write_follows_read, (wmask_re_o && !capture_abandoned) |=> mwr_we_o && (mwr_addr_o ==
+                                    $past(wmask_raddr_o)))
+  `AGL_ASSERT(a_abandoned_no_write, (wmask_re_o && capture_abandoned) |=> !mwr_we_o)
+
+  // A drop meets the grant that the ordering engine holds, whose data is
+  // already past the input
+  `AGL_ASSERT(a_abandon_not_arriving,
+              abandon_valid_i |-> !(gdata_valid_i && (gdata_trk_i == abandon_trk_i)))
+  `AGL_ASSERT_KNOWN(a_abandon_known, abandon_valid_i, abandon_trk_i)
   `AGL_ASSERT(a_done_with_write, done_valid_o == mwr_we_o)
   `AGL_ASSERT(a_done_trk, done_valid_o |-> (done_o.trk == mwr_addr_o))
   `AGL_ASSERT_KNOWN(a_mask_known, mwr_we_o, wmask_rdata_i)
 
   `AGL_COVER(c_back_to_back, gdata_valid_i && capture_valid_q && merge_valid_q)
   `AGL_COVER(c_poison_merge, done_valid_o && done_o.poison)
+  `AGL_COVER(c_abandoned_in_capture, capture_valid_q && capture_abandoned)
 
 endmodule

@@ -181,11 +181,17 @@ module agl_wr_order
   // Next state
   // --------------------------------------------------------------------------
   // A drop in the same cycle as a grant wins, because the snoop unit has
-  // already answered CANCELLED for that grant. A drop also clears merging,
-  // so a line that fails after the drop retires without waiting for a merge.
-  // The done of the abandoned merge still follows within two cycles and is
-  // ignored. No new grant can come first, because the home holds the
-  // re-request until it has the CANCELLED response.
+  // already answered CANCELLED for that grant. A drop also clears merging
+  // and merged, so a line that fails after the drop retires without waiting
+  // for a merge. The merge engine discards a dropped merge that has not
+  // reached its last stage, and a done in the cycle of its drop is not
+  // taken, so the next grant of the tracker always waits for a done of its
+  // own.
+
+  logic merge_take;
+
+  assign merge_take = merge_done_valid_i && merging_q[merge_idx] &&
+                      !(snp_query_valid_i && snp_drop_i && (query_idx == merge_idx));
 
   always_comb begin
     strict_d   = strict_q;
@@ -230,7 +236,7 @@ module agl_wr_order
         state_d[i]   = TRK_GRANTED;
         merging_d[i] = 1'b0;
       end
-      if (merge_done_valid_i && (merge_idx == idx_t'(i)) && merging_q[i]) begin
+      if (merge_take && (merge_idx == idx_t'(i))) begin
         merging_d[i] = 1'b0;
         merged_d[i]  = 1'b1;
         poison_d[i]  = merge_done_i.poison;
@@ -246,6 +252,7 @@ module agl_wr_order
         if (snp_drop_i) begin
           state_d[i]   = TRK_WAIT;
           merging_d[i] = 1'b0;
+          merged_d[i]  = 1'b0;
         end
         if (snp_force_i) begin
           forced_d[i] = 1'b1;
@@ -861,7 +868,6 @@ module agl_wr_order
   idx_t            ref_oldest_idx;
   int unsigned     reserved_q;
   trk_vec_t        uncommitted_next;
-  trk_vec_t        merge_owed_q;
   trk_vec_t        granted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -880,24 +886,6 @@ module agl_wr_order
         ref_strict_seen_q  <= 1'b1;
       end
       reserved_q <= reserved_q + (dato_reserve_o ? 1 : 0) - (dato_valid_o ? 1 : 0);
-    end
-  end
-
-  // Merges abandoned by a drop, whose done may still arrive
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      merge_owed_q <= '0;
-    end else begin
-      if (merge_done_valid_i) begin
-        merge_owed_q[merge_idx] <= 1'b0;
-      end
-      if (snp_query_valid_i && snp_drop_i &&
-          (merging_q[query_idx] || (grant_valid_i && (grant_idx == query_idx) && grant_i.merging))) begin
-        merge_owed_q[query_idx] <= !(merge_done_valid_i && (merge_idx == query_idx));
-      end
-      if (line_valid_i) begin
-        merge_owed_q[line_idx] <= 1'b0;
-      end
     end
   end
 
@@ -1004,8 +992,7 @@ module agl_wr_order
   `AGL_ASSERT(
       a_query_grant_alone,
       (snp_query_valid_i && snp_query_grant_i) |-> !(grant_valid_i && (grant_idx == query_idx)))
-  `AGL_ASSERT(a_merge_done_expected,
-              merge_done_valid_i |-> (merging_q[merge_idx] || merge_owed_q[merge_idx]))
+  `AGL_ASSERT(a_merge_done_expected, merge_done_valid_i |-> merging_q[merge_idx])
   `AGL_ASSERT(a_merging_granted, (merging_q & ~granted) == '0)
   `AGL_ASSERT(
       a_failed_head_ready,

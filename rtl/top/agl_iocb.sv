@@ -592,6 +592,8 @@ module agl_iocb
       .gdata_trk_i    (gdata_trk),
       .gdata_i        (dati.data),
       .gdata_poison_i (dati.poison),
+      .abandon_valid_i(snp_drop),
+      .abandon_trk_i  (snp_query_trk),
       .wmask_re_o     (mrg_wmask_re),
       .wmask_raddr_o  (mrg_wmask_raddr),
       .wmask_rdata_i  (wmask_rdata),
