@@ -795,3 +795,59 @@ async def test_partial_regranted_after_snoops(dut):
         check(await ctl.wait_resp(partial) == RESP_OKAY, f"delay {delay}: partial line")
         check(len(home.commit_of(partial_line)) == 1, f"delay {delay}: partial line commits")
     await ctl.finish()
+
+
+# ============================================================================
+# Record of a failed line taken over by a partial line
+# ============================================================================
+
+def grant_held(home, line):
+    return any(ready >= HELD and addr == line for ready, _, addr, _ in home.grant_queue)
+
+
+@cocotb.test()
+async def test_partial_takes_failed_record(dut):
+    ctl = await window_test(dut)
+    check(ctl.env.merge_en and ctl.env.relaxed_en, "this test needs the merge engine and relaxed writes")
+    home = ctl.home
+    base = 0x0000_0E00_0000
+
+    # A failed relaxed line keeps its tracker until it retires as the head, while its record
+    # ends with the ERROR. A filler takes the record prepared for the next line, so the partial
+    # line gets the freed one. The head's GRANT and the partial line's GRANT_DATA are withheld,
+    # then sent `skew` cycles apart, so the failed line retires at every step around the
+    # arrival of the GRANT_DATA.
+    for index, skew in enumerate(range(0, 13)):
+        head_addr = base + index * 0x4000
+        failed_addr = head_addr + 0x1000
+        filler_addr = head_addr + 0x2000
+        partial_addr = head_addr + 0x3000 + 24
+        head_line, failed_line, partial_line = line_of(head_addr), line_of(failed_addr), line_of(partial_addr)
+
+        home.inject(head_line, "hold")
+        head = ctl.write_nowait(head_addr, awid=1)
+        await ctl.until(lambda: grant_held(home, head_line), 300, f"skew {skew}: request of the head")
+        ctl.ref.victim(failed_addr, "error")
+        home.inject(failed_line, "error")
+        failed = ctl.write_nowait(failed_addr, awid=2, relaxed=True)
+        await ctl.until(lambda: any(addr == failed_line for _, _, addr in home.errors_sent), 300,
+                        f"skew {skew}: ERROR of the failed line")
+        await ctl.cycles(20)
+
+        filler = ctl.write_nowait(filler_addr, awid=3, relaxed=True)
+        home.inject(partial_line, "hold")
+        partial = ctl.write_nowait(partial_addr, ctl.data(24), awid=4, relaxed=True)
+        await ctl.until(lambda: grant_held(home, partial_line), 300, f"skew {skew}: request of the partial line")
+        check(home.tag_of(partial_line) == home.tag_of(failed_line),
+              f"skew {skew}: the partial line did not take the record of the failed line")
+
+        now = home.now
+        release = {head_line: now, partial_line: now + skew}
+        home.grant_queue = [(release[addr] if ready >= HELD and addr in release else ready, order, addr, grant)
+                            for ready, order, addr, grant in home.grant_queue]
+        heapq.heapify(home.grant_queue)
+        for event, what in ((head, "head"), (failed, "failed line"), (filler, "filler"), (partial, "partial line")):
+            await ctl.wait_resp(event, what=f"skew {skew}: B of the {what}")
+        check(len(home.commit_of(partial_line)) == 1, f"skew {skew}: partial line commits")
+        await clear(ctl)
+    await ctl.finish()

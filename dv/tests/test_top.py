@@ -142,6 +142,7 @@ CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed
 CASES += [("tb_faults", "test_timeout_after_contain_clear", "small", 54)]
 CASES += [("tb_faults", "test_contain_meets_merge", "small", 58)]
 CASES += [("tb_faults", "test_partial_regranted_after_snoops", "small", 59)]
+CASES += [("tb_faults", "test_partial_takes_failed_record", "small", 60)]
 CASES += [("tb_faults", name, build_name, 57) for build_name in ("small", "small_no_merge") for name in
           ("test_error_right_after_clear", "test_timeout_right_after_clear", "test_error_after_clear_and_write")]
 CASES += [("tb_head", "test_head_grant_pair_snoop", build_name, 56)
@@ -155,8 +156,6 @@ CASES += [("tb_review", name, "small", 61) for name in
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
-    "test_fault_mix-small-51": ("RTL assertion a_merge_done_expected in the ordering engine when a strict partial "
-                                "line gets GRANT_DATA again after snoop cancels; not reduced"),
     "test_read_waits_across_sequence_wrap-small-61": ("the read engine's a_gate_ordered assertion fires when reads "
                                                       "that waited while 32,769 strict writes committed pass the gate"),
 }
