@@ -851,3 +851,48 @@ async def test_partial_takes_failed_record(dut):
         check(len(home.commit_of(partial_line)) == 1, f"skew {skew}: partial line commits")
         await clear(ctl)
     await ctl.finish()
+
+
+# ============================================================================
+# Partial line snooped as its GRANT_DATA arrives
+# ============================================================================
+
+@cocotb.test()
+async def test_partial_snooped_with_grant_data(dut):
+    ctl = await open_test(dut, grant_latency=(6, 14), read_latency=(4, 12), comp_latency=(4, 12))
+    check(ctl.env.merge_en, "this test needs the merge engine")
+    home = ctl.home
+    cfg = home.cfg
+    base = 0x0000_0E80_0000
+
+    # A held head keeps the partial line from committing, so every snoop cancels it. The home
+    # snoops each GRANT_DATA in the cycle it is sent, or `delay` cycles later, which are the
+    # earliest snoops that the protocol allows against a merge.
+    for index, delay in enumerate((None, 0, 1, 2, 3)):
+        head_addr = base + index * 0x2000
+        partial_addr = head_addr + 0x1000 + 24
+        partial_line = line_of(partial_addr)
+        rounds = 1 if delay is None else 3
+        home.inject(line_of(head_addr), "hold")
+        head = ctl.write_nowait(head_addr, awid=1)
+        await ctl.until(lambda: grant_held(home, line_of(head_addr)), 300, f"delay {delay}: request of the head")
+        answers = len(home.snoop_responses)
+        if delay is None:
+            cfg.cancel_snoop_lines.add(partial_line)
+        else:
+            cfg.grant_snoop_fraction = 1.0
+            cfg.grant_snoop_delay = (delay, delay)
+        partial = ctl.write_nowait(partial_addr, ctl.data(24), awid=2)
+        await ctl.until(lambda: len(home.snoop_responses) >= answers + rounds, 400 * rounds,
+                        f"delay {delay}: snoop answers")
+        cfg.grant_snoop_fraction = 0.0
+        check(all(status == 1 for _, _, status in home.snoop_responses[answers:]),
+              f"delay {delay}: a partial line behind the head was not cancelled")
+
+        await ctl.until(lambda: ctl.granted(partial_line) and home.lines[partial_line].snoop is None, 400,
+                        f"delay {delay}: last grant")
+        home.release()
+        await ctl.wait_resp(head, what=f"delay {delay}: B of the head")
+        await ctl.wait_resp(partial, what=f"delay {delay}: B of the partial line")
+        check(len(home.commit_of(partial_line)) == 1, f"delay {delay}: partial line commits")
+    await ctl.finish()

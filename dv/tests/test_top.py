@@ -142,7 +142,8 @@ CASES += [("tb_faults", "test_fault_mix", build_name, seed) for build_name, seed
 CASES += [("tb_faults", "test_timeout_after_contain_clear", "small", 54)]
 CASES += [("tb_faults", "test_contain_meets_merge", "small", 58)]
 CASES += [("tb_faults", "test_partial_regranted_after_snoops", "small", 59)]
-CASES += [("tb_faults", "test_partial_takes_failed_record", "small", 60)]
+CASES += [("tb_faults", name, "small", 60) for name in
+          ("test_partial_takes_failed_record", "test_partial_snooped_with_grant_data")]
 CASES += [("tb_faults", name, build_name, 57) for build_name in ("small", "small_no_merge") for name in
           ("test_error_right_after_clear", "test_timeout_right_after_clear", "test_error_after_clear_and_write")]
 CASES += [("tb_head", "test_head_grant_pair_snoop", build_name, 56)

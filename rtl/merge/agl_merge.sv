@@ -142,6 +142,5 @@ module agl_merge
 
   `AGL_COVER(c_back_to_back, gdata_valid_i && capture_valid_q && merge_valid_q)
   `AGL_COVER(c_poison_merge, done_valid_o && done_o.poison)
-  `AGL_COVER(c_abandoned_in_capture, capture_valid_q && capture_abandoned)
 
 endmodule
