@@ -140,6 +140,8 @@ module agl_wr_order
   trk_vec_t   poison_d;
   trk_vec_t   forced_q;
   trk_vec_t   forced_d;
+  trk_vec_t   pending_q;
+  trk_vec_t   pending_d;
 
   rec_idx_t   rec_q         [WR_TRACKERS];
   bslot_t     bslot_q       [WR_TRACKERS];
@@ -198,6 +200,7 @@ module agl_wr_order
     merged_d   = merged_q;
     poison_d   = poison_q;
     forced_d   = forced_q;
+    pending_d  = pending_q;
     for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
       state_d[i] = state_q[i];
 
@@ -219,6 +222,7 @@ module agl_wr_order
         merged_d[i]   = 1'b0;
         poison_d[i]   = 1'b0;
         forced_d[i]   = 1'b0;
+        pending_d[i]  = 1'b0;
       end
 
       // grant and merge
@@ -248,8 +252,18 @@ module agl_wr_order
           merging_d[i] = 1'b0;
         end
         if (snp_force_i) begin
-          forced_d[i] = 1'b1;
+          forced_d[i]  = !merging_d[i];
+          pending_d[i] = merging_d[i];
         end
+      end
+
+      // A force that meets a merge in progress waits as pending and becomes
+      // a forced commit when the merge done arrives, so the commit carries
+      // the merged line and its poison. A pending tracker answers busy to
+      // later snoops, so no drop can abandon its merge.
+      if (pending_q[i] && !merging_d[i]) begin
+        forced_d[i]  = 1'b1;
+        pending_d[i] = 1'b0;
       end
 
       // commit select and free
@@ -278,6 +292,7 @@ module agl_wr_order
       merged_q   <= '0;
       poison_q   <= '0;
       forced_q   <= '0;
+      pending_q  <= '0;
     end else begin
       for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
         state_q[i] <= state_d[i];
@@ -292,6 +307,7 @@ module agl_wr_order
       merged_q   <= merged_d;
       poison_q   <= poison_d;
       forced_q   <= forced_d;
+      pending_q  <= pending_d;
     end
   end
 
@@ -711,22 +727,24 @@ module agl_wr_order
   // A grant arriving in the query cycle counts, so a head granted and
   // snooped together keeps its grant. The query itself carries the dataless
   // grant of its tracker when that grant has not been delivered yet, because
-  // GRANT_DATA may hold the grant port for several cycles.
+  // GRANT_DATA may hold the grant port for several cycles. A merge in
+  // progress, or GRANT_DATA on the grant port, leaves eligibility as it is,
+  // because the forced commit waits for the merge done (pending_q).
 
   logic query_granted;
   logic query_is_head;
   logic query_in_s3;
 
   assign query_granted = (state_q[query_idx] == TRK_GRANTED) ||
-                         (((grant_valid_i && (grant_idx == query_idx) && !grant_i.merging) ||
-                           snp_query_grant_i) && (state_q[query_idx] == TRK_WAIT));
+                         (((grant_valid_i && (grant_idx == query_idx)) || snp_query_grant_i) &&
+                          (state_q[query_idx] == TRK_WAIT));
   assign query_is_head = head_locked;
 
   assign snp_query_busy_o = snp_query_valid_i &&
                             ((state_q[query_idx] == TRK_SELECTED) || forced_q[query_idx] ||
-                             query_in_s3);
-  assign snp_query_eligible_o = snp_query_valid_i && query_granted && !merging_q[query_idx] &&
-                                !failed_q[query_idx] && !snp_query_busy_o &&
+                             pending_q[query_idx] || query_in_s3);
+  assign snp_query_eligible_o = snp_query_valid_i && query_granted && !failed_q[query_idx] &&
+                                !snp_query_busy_o &&
                                 (!strict_q[query_idx] || (query_is_head && !head_contained));
   // ==========================================================================
   // Commit pipeline
@@ -1017,6 +1035,8 @@ module agl_wr_order
   `AGL_ASSERT(a_force_or_drop, !(snp_force_i && snp_drop_i))
   `AGL_ASSERT(a_forced_ready, (|forced_q) |-> (|(forced_q & ready)))
   `AGL_ASSERT(a_forced_ready_all, (forced_q & ~ready) == '0)
+  `AGL_ASSERT(a_pending_merging, (pending_q & ~merging_q) == '0)
+  `AGL_ASSERT(a_pending_not_forced, (pending_q & forced_q) == '0)
 
   // outputs
   `AGL_ASSERT_KNOWN(a_retire_known, retire_valid_o, retire_o)
@@ -1026,6 +1046,7 @@ module agl_wr_order
   `AGL_COVER(c_back_to_back_strict, select_valid && strict_q[select_idx] && $past(select_valid)
              && head_from_second)
   `AGL_COVER(c_forced_commit, retire_valid_o && retire_o.forced && !retire_o.no_traffic)
+  `AGL_COVER(c_forced_after_merge, |(pending_q & forced_d))
   `AGL_COVER(c_relaxed_pass, select_valid && !select_is_head && (state_q[head_idx] == TRK_WAIT))
   `AGL_COVER(c_contained_retire, select_valid && select_contained)
 

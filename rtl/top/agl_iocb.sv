@@ -731,17 +731,21 @@ module agl_iocb
   // Head protection
   // ==========================================================================
   // A snoop decision on a record that holds its grant, whose tracker is the
-  // uncontained strict head of the ordering engine and has no merge in
-  // progress, forces the commit and never answers CANCELLED. The head is
-  // read from the ordering engine and the decision from the snoop unit by
-  // hierarchical reference, so neither unit needs a port for this check.
+  // uncontained strict head of the ordering engine, forces the commit and
+  // never answers CANCELLED, also while the merge of its GRANT_DATA is in
+  // progress. The head is read from the ordering engine and the decision
+  // from the snoop unit by hierarchical reference, so neither unit needs a
+  // port for this check. A granted relaxed line that has not failed is
+  // eligible in the same way.
 
 `ifndef SYNTHESIS
 `ifndef AGL_NO_ASSERT
   wr_trk_t head_trk;
   logic    head_merging;
   logic    head_snooped;
-  logic    head_cancelled;
+  logic    relaxed_merging;
+  logic    relaxed_snooped;
+  logic    snoop_cancelled;
 
   assign head_trk = wr_trk_t'(u_order.head_idx);
   assign head_merging = u_order.merging_q[u_order.head_idx] ||
@@ -749,13 +753,23 @@ module agl_iocb
   assign head_snooped = snp_query_valid && (snp_query_trk == head_trk) &&
       u_snoop.s2_owner && (u_snoop.s2_state == agl_snoop_pkg::REC_GRANTED) &&
       u_order.head_valid && u_order.head_strict && !u_order.head_contained &&
-      !u_order.failed_q[u_order.head_idx] && !head_merging;
-  assign head_cancelled = u_snoop.u_decide.answer_now &&
+      !u_order.failed_q[u_order.head_idx];
+  assign relaxed_merging = u_order.merging_q[u_order.query_idx] ||
+      (grant_valid && (grant.trk == snp_query_trk) && grant.merging);
+  assign relaxed_snooped = snp_query_valid &&
+      u_snoop.s2_owner && (u_snoop.s2_state == agl_snoop_pkg::REC_GRANTED) &&
+      !u_order.strict_q[u_order.query_idx] && !u_order.failed_q[u_order.query_idx];
+  assign snoop_cancelled = u_snoop.u_decide.answer_now &&
       (u_snoop.u_decide.answer_status == SNP_RSP_CANCELLED);
 
-  `AGL_ASSERT(a_head_snoop_not_cancelled, head_snooped |-> !head_cancelled, clk_i, rst_n)
+  `AGL_ASSERT(a_head_snoop_not_cancelled, head_snooped |-> !snoop_cancelled, clk_i, rst_n)
   `AGL_ASSERT(a_head_snoop_forced, head_snooped |-> (snp_force || snp_query_busy), clk_i, rst_n)
   `AGL_COVER(c_head_snoop_query_grant, head_snooped && snp_query_grant, clk_i, rst_n)
+  `AGL_COVER(c_head_snoop_merging, head_snooped && head_merging, clk_i, rst_n)
+  `AGL_ASSERT(a_relaxed_snoop_not_cancelled, relaxed_snooped |-> !snoop_cancelled, clk_i, rst_n)
+  `AGL_ASSERT(a_relaxed_snoop_forced, relaxed_snooped |-> (snp_force || snp_query_busy), clk_i,
+              rst_n)
+  `AGL_COVER(c_relaxed_snoop_merging, relaxed_snooped && relaxed_merging, clk_i, rst_n)
 `endif
 `endif
 
