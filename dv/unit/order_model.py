@@ -161,17 +161,25 @@ class OrderModel:
                    f"cycle {cycle}: tracker {line.trk} selected at {selected} must answer busy, "
                    f"saw eligible={query.eligible} busy={query.busy}")
             return
-        granted = line.grant_cycle >= 0 and line.grant_cycle < cycle and line.drop_cycle < line.grant_cycle
-        merged = not line.grant_merging or 0 <= line.merge_cycle < cycle
+        # A line forced by an earlier snoop, merging or not, commits for this one too
+        if 0 <= line.force_cycle < cycle:
+            expect(query.busy and not query.eligible,
+                   f"cycle {cycle}: tracker {line.trk} forced at {line.force_cycle} must answer busy, "
+                   f"saw eligible={query.eligible} busy={query.busy}")
+            return
+        # A grant delivered in the query cycle counts. A merge in progress
+        # does not matter, because the forced commit waits for its done.
+        granted = line.grant_cycle >= 0 and line.grant_cycle <= cycle and line.drop_cycle < line.grant_cycle
         head = all(0 <= older.select_cycle < cycle for older in self.lines[:line.index])
-        eligible = granted and merged and not line.failed and (not line.strict or head)
+        eligible = granted and not line.failed and (not line.strict or head)
         expect(not query.busy, f"cycle {cycle}: tracker {line.trk} ({self.describe(line)}) not selected before "
                f"the query but answered busy; selected at {selected}, retired at {line.retire_cycle}, granted at "
                f"{line.grant_cycle}, forced at {line.force_cycle}, dropped at {line.drop_cycle}, queries "
                f"{[q for q in self.query_history if cycle - 20 <= q[0] <= cycle]}")
         expect(query.eligible == eligible,
                f"cycle {cycle}: tracker {line.trk} eligible expected {eligible} saw {query.eligible} "
-               f"(granted={granted} merged={merged} head={head} strict={line.strict})")
+               f"(granted={granted} merging={line.grant_merging and line.merge_cycle < cycle} head={head} "
+               f"strict={line.strict})")
 
     # ------------------------------------------------------------------
     # Outputs
@@ -233,8 +241,10 @@ class OrderModel:
                 expect(event["forced"], f"cycle {cycle}: forced tracker {trk} retired without the forced flag")
                 expect(line.force_cycle < line.select_cycle,
                        f"cycle {cycle}: forced tracker {trk} selected before its force")
+                # A line forced during its merge is due from the merge done on
+                start = max(line.force_cycle, line.merge_cycle)
                 passed = [other for other in self.commits
-                          if line.force_cycle < other.select_cycle < line.select_cycle
+                          if start < other.select_cycle < line.select_cycle
                           and not 0 <= other.force_cycle < other.select_cycle]
                 if passed:
                     other = passed[0]
@@ -243,12 +253,13 @@ class OrderModel:
                            f"{line.force_cycle} and selected at {line.select_cycle}; queries between: "
                            f"{[q for q in self.query_history if line.force_cycle <= q[0] <= line.select_cycle]}")
                 stalls = sum(1 for c, credit in self.credit_trace
-                             if line.force_cycle < c < line.select_cycle and not credit)
+                             if start < c < line.select_cycle and not credit)
                 forced = sum(1 for other in self.commits
-                             if line.force_cycle < other.select_cycle < line.select_cycle)
-                expect(line.select_cycle - line.force_cycle <= 1 + stalls + forced,
-                       f"cycle {cycle}: forced tracker {trk} waited {line.select_cycle - line.force_cycle} "
-                       f"cycles for select with {stalls} credit stalls and {forced} other forced commits")
+                             if start < other.select_cycle < line.select_cycle)
+                expect(line.select_cycle - start <= 1 + stalls + forced,
+                       f"cycle {cycle}: forced tracker {trk} waited {line.select_cycle - start} "
+                       f"cycles for select after its force and merge with {stalls} credit stalls and "
+                       f"{forced} other forced commits")
             else:
                 expect(not event["forced"], f"cycle {cycle}: tracker {trk} marked forced without a force")
             self.check_dato(cycle, line, dato)

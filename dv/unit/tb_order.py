@@ -612,7 +612,7 @@ async def snoop_query(dut):
         bench.query = (line.trk, "auto")
         await bench.run(4)
 
-    # merging: not eligible, dropped, merged again after a new grant
+    # merging head: eligible, forced once the merge ends
     bench.write(masks=[0xFF])
     await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
     await bench.until(lambda: not bench.model.live or len(bench.model.live) == 1, what="older lines")
@@ -621,10 +621,9 @@ async def snoop_query(dut):
     await bench.run(3)
     bench.query = (line.trk, "auto")
     await bench.cycle()
-    expect(bench.query_log[-1][2:] == (0, 0, "drop"), f"merging query answered {bench.query_log[-1]}")
+    expect(bench.query_log[-1][2:] == (1, 0, "force"), f"merging head query answered {bench.query_log[-1]}")
     await bench.run(3)
-    bench.grant(line.trk, merging=True)
-    await bench.run(3)
+    expect(line.outcome == "", "a merging head committed before its merge done")
     bench.merge(line.trk)
     await bench.finish()
 
@@ -724,26 +723,90 @@ async def merge_wait(dut):
 
 
 @cocotb.test()
-async def merging_drop_then_fail(dut):
-    bench = await started(dut, "merging_drop_then_fail")
+async def merging_forced(dut):
+    bench = await started(dut, "merging_forced")
     bench.auto_grant = False
     bench.credits = 8
     bench.write(masks=[0x00FF])
     bench.write()
+    bench.write(strict=False, masks=[0xFF00])
     await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
-    lines = sorted(bench.model.live.values(), key=lambda line: line.index)
-    bench.grant(lines[0].trk, merging=True)
+    head, second, relaxed = sorted(bench.model.live.values(), key=lambda line: line.index)
+
+    # head snooped in the cycle its GRANT_DATA reaches the engine
+    bench.grant(head.trk, merging=True)
+    bench.query = (head.trk, "auto")
+    await bench.cycle()
+    expect(bench.query_log[-1][2:] == (1, 0, "force"), f"head granted with data answered {bench.query_log[-1]}")
+    await bench.run(2)
+    bench.query = (head.trk, "auto")
+    await bench.cycle()
+    expect(bench.query_log[-1][2:] == (0, 1, "none"), f"second snoop of a pending head answered "
+           f"{bench.query_log[-1]}")
     await bench.run(3)
-    bench.query = (lines[0].trk, "auto")
+    expect(head.outcome == "", "the forced head committed before its merge done")
+    bench.merge(head.trk, poison=True)
+    await bench.until(lambda: head.outcome != "", limit=20, what="the forced head")
+    expect(head.outcome == "committed" and head.poison and head.force_cycle >= 0,
+           f"the head forced during its merge did not commit forced with poison: {bench.model.describe(head)}")
+
+    # relaxed line snooped while merging, passing the granted strict line
+    await bench.run(12)
+    bench.credits = 0
+    bench.credit_returns.clear()
+    bench.grant(relaxed.trk, merging=True)
+    bench.grant(second.trk)
+    await bench.run(3)
+    bench.query = (relaxed.trk, "auto")
+    await bench.cycle()
+    expect(bench.query_log[-1][2:] == (1, 0, "force"), f"merging relaxed line answered {bench.query_log[-1]}")
+    await bench.run(2)
+    bench.merge(relaxed.trk)
+    await bench.run(3)
+    bench.credits = 8
+    await bench.until(lambda: relaxed.outcome != "" and second.outcome != "", limit=20, what="both lines")
+    expect(relaxed.outcome == "committed" and relaxed.retire_cycle < second.retire_cycle,
+           f"the relaxed line forced during its merge did not commit ahead of the strict head: "
+           f"{bench.model.describe(relaxed)}")
+    await bench.finish()
+
+    # head snooped in the cycle of its merge done
+    bench.write(masks=[0x0F])
+    await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
+    line = next(iter(bench.model.live.values()))
+    bench.grant(line.trk, merging=True)
+    await bench.run(2)
+    bench.query = (line.trk, "auto")
+    bench.merge(line.trk, poison=True)
+    await bench.cycle()
+    expect(bench.query_log[-1][2:] == (1, 0, "force"), f"head in its merge done cycle answered "
+           f"{bench.query_log[-1]}")
+    await bench.finish()
+    expect(line.outcome == "committed" and line.poison, "the head forced at its merge done did not commit")
+
+
+@cocotb.test()
+async def merging_drop_then_fail(dut):
+    bench = await started(dut, "merging_drop_then_fail")
+    bench.auto_grant = False
+    bench.credits = 8
+    bench.write()
+    bench.write(masks=[0x00FF])
+    await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
+    head, younger = sorted(bench.model.live.values(), key=lambda line: line.index)
+    bench.grant(younger.trk, merging=True)
+    await bench.run(3)
+    bench.query = (younger.trk, "auto")
     await bench.run(4)
-    expect(bench.query_log[-1][2:] == (0, 0, "drop"), f"merging head query answered {bench.query_log[-1]}")
-    bench.fail(lines[0].trk)
+    expect(bench.query_log[-1][2:] == (0, 0, "drop"), f"merging line behind the head answered "
+           f"{bench.query_log[-1]}")
+    bench.fail(younger.trk)
     await bench.run(3)
-    bench.grant(lines[1].trk)
+    bench.grant(head.trk)
     bench.clear_now = False
     await bench.run(12)
-    expect(lines[0].outcome == "failed", f"a line failed after its merging grant was dropped never retired: "
-           f"{bench.model.describe(lines[0])}")
+    expect(younger.outcome == "failed", f"a line failed after its merging grant was dropped never retired: "
+           f"{bench.model.describe(younger)}")
     bench.clear_now = True
     await bench.finish()
 

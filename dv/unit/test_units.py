@@ -72,6 +72,7 @@ ORDER_TESTS = [
     "snoop_force_ahead",
     "force_after_credit_stall",
     "merge_wait",
+    "merging_forced",
     "merging_drop_then_fail",
     "strict_drop_then_fail",
     "containment_window",
