@@ -573,8 +573,13 @@ oldest and second-oldest uncommitted trackers, and the age matrix holds the
 order of each pair of trackers in one flop.
 
 In merge builds a partial line waits for ``GRANT_DATA``, merges the home's
-data under the inverse of its mask, and commits a full line. If the grant is
-cancelled and requested again, the new ``GRANT_DATA`` is merged afresh.
+data under the inverse of its mask, and commits a full line. The merge ends in
+the third cycle after ``GRANT_DATA`` arrives, and the line can commit from the
+next cycle. The line holds its grant from ``GRANT_DATA`` on, so a snoop decided
+while the merge is still in progress treats it as granted (section 6). Its
+``COMMIT`` carries the merged line and the poison of that ``GRANT_DATA``. If
+the grant is cancelled and requested again, the new ``GRANT_DATA`` is merged
+afresh.
 
 4.4 Write responses
 -------------------
@@ -619,6 +624,7 @@ no grant held                                 none                              
 committed and waiting for ``COMP``            none                                      ``RELEASED`` at once
 selected for commit before the decision       commit completes                          ``RELEASED`` after the ``COMMIT`` left
 granted and eligible to commit                forced commit ahead of every other commit ``RELEASED`` after the ``COMMIT`` left
+merging and eligible to commit                forced commit once the merge has ended    ``RELEASED`` after the ``COMMIT`` left
 granted (or merging) and not eligible         grant dropped, request sent again         ``CANCELLED``
 granted with a ``CANCEL`` queued but not sent queued ``CANCEL`` dropped, record ends    ``CANCELLED``
 ``CANCEL`` already sent                       none                                      ``RELEASED``
@@ -630,11 +636,16 @@ answered ``RELEASED``, and the home then waits for the ``CANCEL`` as rule 4
 requires, because REQ.W and RSP.S are not ordered.
 
 The head and every granted relaxed line are eligible, so they keep their
-grant and commit at once. A strict line behind an uncommitted older write is
-cancelled, which keeps two bridges from waiting on each other. For the cycle
-of its decision the snoop locks its record out of the commit selection. From
-SNP arrival to ``SNP_RSP`` takes at most 16 cycles while DAT.O and RSP.S have
-credits.
+grant and commit at once. A line whose ``GRANT_DATA`` merge is still in
+progress at the decision is judged in the same way, and an eligible one keeps
+its grant. Its forced commit waits until the cycle after the merge ends, then
+has the priority of any forced commit, and carries the merged line with the
+poison of the ``GRANT_DATA``. A later snoop of a line whose forced commit has
+not left yet gets ``RELEASED`` after that same ``COMMIT``. A strict line
+behind an uncommitted older write is cancelled, which keeps two bridges from
+waiting on each other. For the cycle of its decision the snoop locks its
+record out of the commit selection. From SNP arrival to ``SNP_RSP`` takes at
+most 16 cycles while DAT.O and RSP.S have credits.
 
 7. Ordering Where Requests Meet
 ===============================
