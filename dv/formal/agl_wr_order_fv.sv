@@ -136,7 +136,8 @@ module agl_wr_order_fv
   // ==========================================================================
   // Kept from the inputs alone: allocation, line close, grant, merge,
   // failure and snoop decisions, and the retire events seen at the output.
-  // Here merging means a merge done is owed, which a drop does not cancel.
+  // Here merging means a merge done is owed, which a drop does not cancel,
+  // and held marks a line forced while its merge was owed.
 
   shadow_state_e                                    shadow_q   [WR_TRACKERS];
   logic          [WR_TRACKERS-1:0]                  strict_q;
@@ -145,6 +146,7 @@ module agl_wr_order_fv
   logic          [WR_TRACKERS-1:0]                  merging_q;
   logic          [WR_TRACKERS-1:0]                  failed_q;
   logic          [WR_TRACKERS-1:0]                  forced_q;
+  logic          [WR_TRACKERS-1:0]                  held_q;
   logic          [WR_TRACKERS-1:0][WR_TRACKERS-1:0] older_q;
 
   idx_t                                             pop_idx;
@@ -174,6 +176,7 @@ module agl_wr_order_fv
       merging_q <= '0;
       failed_q  <= '0;
       forced_q  <= '0;
+      held_q    <= '0;
       older_q   <= '0;
     end else begin
       if (retire_valid) begin
@@ -182,6 +185,7 @@ module agl_wr_order_fv
         merging_q[retire_idx] <= 1'b0;
         failed_q[retire_idx]  <= 1'b0;
         forced_q[retire_idx]  <= 1'b0;
+        held_q[retire_idx]    <= 1'b0;
       end
       if (trk_pop_i) begin
         shadow_q[pop_idx] <= SH_FILL;
@@ -194,6 +198,7 @@ module agl_wr_order_fv
         merging_q[line_idx] <= 1'b0;
         failed_q[line_idx]  <= 1'b0;
         forced_q[line_idx]  <= 1'b0;
+        held_q[line_idx]    <= 1'b0;
         for (int unsigned j = 0; j < WR_TRACKERS; j++) begin
           older_q[line_idx][j] <= (shadow_q[j] == SH_ENTERED) && (idx_t'(j) != line_idx);
           older_q[j][line_idx] <= 1'b0;
@@ -217,6 +222,8 @@ module agl_wr_order_fv
       end
       if (snp_query_valid_i && snp_force_i) begin
         forced_q[query_idx] <= 1'b1;
+        held_q[query_idx] <= merging_q[query_idx] ||
+            (grant_valid_i && (grant_idx == query_idx) && grant_i.merging);
       end
     end
   end
@@ -331,6 +338,15 @@ module agl_wr_order_fv
     end
   end
 
+  // A forced line retires through the forced select, also when its merge
+  // was in progress at the decision. That it commits only after the merge
+  // done is the commit property above.
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni && retire_valid && forced_q[retire_idx]) begin
+      assert (retire.forced);
+    end
+  end
+
   // DAT.O only against a reserved credit
   logic [2:0] reserved_q;
 
@@ -411,6 +427,8 @@ module agl_wr_order_fv
       cover (snp_query_valid_i && snp_drop_i && strict_q[query_idx]);
       cover (head_wait_q == COUNT_WIDTH'(3));
       cover (retire_valid && failed_q[retire_idx] && merging_q[retire_idx]);
+      cover (retire_valid && held_q[retire_idx] && strict_q[retire_idx]);
+      cover (retire_valid && held_q[retire_idx] && !strict_q[retire_idx]);
     end
   end
 

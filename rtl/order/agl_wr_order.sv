@@ -1036,6 +1036,7 @@ module agl_wr_order
   `AGL_ASSERT(a_forced_ready, (|forced_q) |-> (|(forced_q & ready)))
   `AGL_ASSERT(a_forced_ready_all, (forced_q & ~ready) == '0)
   `AGL_ASSERT(a_pending_merging, (pending_q & ~merging_q) == '0)
+  `AGL_ASSERT(a_forced_commits, (select_valid && select_forced) |-> select_data)
   `AGL_ASSERT(a_pending_not_forced, (pending_q & forced_q) == '0)
 
   // outputs
