@@ -138,6 +138,7 @@ module agl_wr_order_fv
   // failure and snoop decisions, and the retire events seen at the output.
   // Here merging means a merge done may still come. The merge engine
   // discards a dropped merge, so a done can meet a drop only in one cycle.
+  // Held marks a line forced while its merge was in progress.
 
   shadow_state_e                                    shadow_q   [WR_TRACKERS];
   logic          [WR_TRACKERS-1:0]                  strict_q;
@@ -147,6 +148,7 @@ module agl_wr_order_fv
   logic          [WR_TRACKERS-1:0]                  abandoned_q;
   logic          [WR_TRACKERS-1:0]                  failed_q;
   logic          [WR_TRACKERS-1:0]                  forced_q;
+  logic          [WR_TRACKERS-1:0]                  held_q;
   logic          [WR_TRACKERS-1:0][WR_TRACKERS-1:0] older_q;
 
   idx_t                                             pop_idx;
@@ -178,6 +180,7 @@ module agl_wr_order_fv
       failed_q    <= '0;
       forced_q    <= '0;
       older_q     <= '0;
+      held_q      <= '0;
     end else begin
       if (retire_valid) begin
         shadow_q[retire_idx]  <= SH_FREE;
@@ -185,6 +188,7 @@ module agl_wr_order_fv
         merging_q[retire_idx] <= 1'b0;
         failed_q[retire_idx]  <= 1'b0;
         forced_q[retire_idx]  <= 1'b0;
+        held_q[retire_idx]    <= 1'b0;
       end
       if (trk_pop_i) begin
         shadow_q[pop_idx] <= SH_FILL;
@@ -198,6 +202,7 @@ module agl_wr_order_fv
         abandoned_q[line_idx] <= 1'b0;
         failed_q[line_idx]    <= 1'b0;
         forced_q[line_idx]    <= 1'b0;
+        held_q[line_idx]      <= 1'b0;
         for (int unsigned j = 0; j < WR_TRACKERS; j++) begin
           older_q[line_idx][j] <= (shadow_q[j] == SH_ENTERED) && (idx_t'(j) != line_idx);
           older_q[j][line_idx] <= 1'b0;
@@ -222,6 +227,8 @@ module agl_wr_order_fv
       end
       if (snp_query_valid_i && snp_force_i) begin
         forced_q[query_idx] <= 1'b1;
+        held_q[query_idx] <= merging_q[query_idx] ||
+            (grant_valid_i && (grant_idx == query_idx) && grant_i.merging);
       end
     end
   end
@@ -336,6 +343,15 @@ module agl_wr_order_fv
     end
   end
 
+  // A forced line retires through the forced select, also when its merge
+  // was in progress at the decision. That it commits only after the merge
+  // done is the commit property above.
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni && retire_valid && forced_q[retire_idx]) begin
+      assert (retire.forced);
+    end
+  end
+
   // DAT.O only against a reserved credit
   logic [2:0] reserved_q;
 
@@ -416,6 +432,8 @@ module agl_wr_order_fv
       cover (head_wait_q == COUNT_WIDTH'(3));
       cover (retire_valid && failed_q[retire_idx] && abandoned_q[retire_idx]);
       cover (merge_done_valid_i && snp_query_valid_i && snp_drop_i && (merge_idx == query_idx));
+      cover (retire_valid && held_q[retire_idx] && strict_q[retire_idx]);
+      cover (retire_valid && held_q[retire_idx] && !strict_q[retire_idx]);
     end
   end
 
