@@ -2043,8 +2043,22 @@ async def test_quiesce_ack_waits_for_inputs(dut):
 # AW acceptance ahead of its W beats
 # ============================================================================
 
-# Well below the B slots of every build, so AWREADY has no reason to fall
+# Well below the B slots of every build, so only the AW input stage holds AWREADY low
 AW_AHEAD = 8
+AW_BEATS = 4
+AW_WAITING = 3
+W_HELD_CYCLES = 40
+
+
+async def release_beats(bench, count):
+    """Let the next `count` queued W beats go, then hold WVALID low again."""
+    source = bench.env.raw.w
+    left = source.count() - count
+    source.pause = False
+    while source.count() > left:
+        await RisingEdge(bench.dut.clk)
+        await Timer(1, unit="ps")
+    source.pause = True
 
 
 @cocotb.test()
@@ -2059,20 +2073,49 @@ async def test_aw_ready_with_w_held(dut):
     bench.hold_address()
     env.raw.w.pause = True
     for index in range(AW_AHEAD):
-        bench.write(base + index * 0x400, 4, awid=index % 4)
+        bench.write(base + index * 0x400, AW_BEATS, awid=index % 4)
     await ctl.cycles(10)
-    first = len(probe.events["aw"])
+    first_aw = len(probe.events["aw"])
+    first_w = len(probe.events["w"])
     await after_sample(dut)
     start = probe.edge
     bench.release_address()
-    await ctl.cycles(AW_AHEAD + 20)
-    aws = probe.events["aw"][first:]
-    bench.note(aws == list(range(start + 1, start + 1 + AW_AHEAD)),
-               f"AW handshakes at {aws} from edge {start + 1} with B slots free, AWREADY "
-               f"{probe.awready[start:start + AW_AHEAD]}")
 
-    # W beats follow, and every write completes
-    env.raw.w.pause = False
+    # Three AWs on consecutive edges, then none while W is held
+    await ctl.cycles(W_HELD_CYCLES)
+    held = probe.events["aw"][first_aw:]
+    bench.note(held == list(range(start + 1, start + 1 + AW_WAITING)),
+               f"AW handshakes at {held} with W held, expected {AW_WAITING} from edge {start + 1} "
+               f"and none up to edge {probe.edge}")
+
+    # One burst's W beats at a time, with gaps
+    last_beats = []
+    for index in range(AW_AHEAD):
+        await after_sample(dut)
+        await release_beats(bench, AW_BEATS)
+        taken = AW_BEATS * (index + 1)
+        await ctl.until(lambda: len(probe.events["w"]) - first_w >= taken, 200,
+                        f"W beats of burst {index}")
+        last_beats.append(probe.events["w"][first_w + taken - 1])
+        await ctl.cycles(ctl.rng.randint(3, 12))
+
+    # Each later AW goes at the edge after the last W beat of the AW three before it
+    aws = probe.events["aw"][first_aw:]
+    expected = (list(range(start + 1, start + 1 + AW_WAITING))
+                + [edge + 1 for edge in last_beats[:AW_AHEAD - AW_WAITING]])
+    bench.note(aws == expected, f"AW handshakes at {aws}, expected {expected}, last W beats at {last_beats}")
+
+    # AWREADY is low exactly while three accepted AWs wait for their last W beat
+    beats = probe.events["w"][first_w:]
+    for edge in range(start + 1, probe.edge + 1):
+        waiting = (len([seen for seen in aws if seen < edge])
+                   - len([seen for seen in beats if seen < edge]) // AW_BEATS)
+        if probe.awready[edge - 1] != int(waiting < AW_WAITING):
+            bench.note(False, f"edge {edge}: AWREADY {probe.awready[edge - 1]} with {waiting} accepted AWs "
+                              f"waiting for W beats, AW handshakes {aws}, last W beats {last_beats}")
+            break
+
+    # Every write completes against the reference model
     await bench.finish()
 
 

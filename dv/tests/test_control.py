@@ -63,9 +63,9 @@ CASES = (
 
 # Failing cases accepted for now, each with its reason
 KNOWN_ISSUES = {
-    "test_aw_ready_with_w_held-small-31": ("AWREADY falls after three AWs whose W beats have not arrived, with B "
-                                           "slots free; the specification names only B slots, quiesce and the "
-                                           "sequence hold as reasons for a low AWREADY"),
+    "test_aw_ready_with_w_held-small-31": ("with three AWs waiting and B slots free, AWREADY rises one cycle "
+                                           "late, so the next AW is taken two edges after the last W beat of "
+                                           "the walked AW instead of at the edge after it"),
 }
 
 
