@@ -508,11 +508,12 @@ after reset gets number 1.
 
 The line walker holds the AW whose W beats are being taken, and up to two
 more AWs wait in the AW input stage, so at most three accepted AWs wait for W
-beats. AWREADY is low while the input stage holds two AWs. The walker takes
-the next AW from the input stage at the edge at which the last W beat of the
-walked AW is accepted, or at a later edge while no B slot is free, and
-AWREADY is high again from the cycle after that edge unless another rule of
-this section holds it low.
+beats. AWREADY is low while the input stage holds two AWs. W beats are
+registered before the walker sees them, so the walker takes the next AW from
+the input stage at the edge after the one at which the last W beat of the
+walked AW is accepted, or at a later edge while no B slot is free. AWREADY
+is high again from the cycle after the walker takes it, unless another rule
+of this section holds it low.
 
 The address of every beat follows the AXI rules for INCR and WRAP bursts,
 including an unaligned first beat and narrow sizes. Each beat is written into

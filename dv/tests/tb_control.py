@@ -2099,17 +2099,18 @@ async def test_aw_ready_with_w_held(dut):
         last_beats.append(probe.events["w"][first_w + taken - 1])
         await ctl.cycles(ctl.rng.randint(3, 12))
 
-    # Each later AW goes at the edge after the last W beat of the AW three before it
+    # Each later AW goes at the second edge after the last W beat of the AW three before it
     aws = probe.events["aw"][first_aw:]
     expected = (list(range(start + 1, start + 1 + AW_WAITING))
-                + [edge + 1 for edge in last_beats[:AW_AHEAD - AW_WAITING]])
+                + [edge + 2 for edge in last_beats[:AW_AHEAD - AW_WAITING]])
     bench.note(aws == expected, f"AW handshakes at {aws}, expected {expected}, last W beats at {last_beats}")
 
-    # AWREADY is low exactly while three accepted AWs wait for their last W beat
+    # AWREADY is low exactly while three accepted AWs wait for the walker to
+    # see their last W beat, one edge after its handshake
     beats = probe.events["w"][first_w:]
     for edge in range(start + 1, probe.edge + 1):
         waiting = (len([seen for seen in aws if seen < edge])
-                   - len([seen for seen in beats if seen < edge]) // AW_BEATS)
+                   - len([seen for seen in beats if seen < edge - 1]) // AW_BEATS)
         if probe.awready[edge - 1] != int(waiting < AW_WAITING):
             bench.note(False, f"edge {edge}: AWREADY {probe.awready[edge - 1]} with {waiting} accepted AWs "
                               f"waiting for W beats, AW handshakes {aws}, last W beats {last_beats}")

@@ -63,9 +63,6 @@ CASES = (
 
 # Failing cases accepted for now, each with its reason
 KNOWN_ISSUES = {
-    "test_aw_ready_with_w_held-small-31": ("with three AWs waiting and B slots free, AWREADY rises one cycle "
-                                           "late, so the next AW is taken two edges after the last W beat of "
-                                           "the walked AW instead of at the edge after it"),
 }
 
 
