@@ -1907,6 +1907,22 @@ async def drop_request(bench, source, rise):
     return next(drop for seen, drop in probe.episodes() if seen == rise)
 
 
+async def end_episode(bench, source, rise, what):
+    """Drop the request, check that waiting AW and AR go at D+1, and check the episode."""
+    probe = bench.probe
+    drop = await drop_request(bench, source, rise)
+    await bench.ctl.cycles(4)
+    bench.note(probe.first_after("aw", rise) == drop + 1,
+               f"{what}: first AW after D={drop} at {probe.first_after('aw', rise)}")
+    bench.note(probe.first_after("ar", rise) == drop + 1,
+               f"{what}: first AR after D={drop} at {probe.first_after('ar', rise)}")
+    for event, _ in bench.writes + bench.reads:
+        await event.wait()
+    problems, risen = probe.check_episode(rise, drop)
+    bench.note(risen is not None, f"{what}: no acknowledge in R={rise} D={drop}")
+    bench.failures += [f"{what}: {problem}" for problem in problems]
+
+
 @cocotb.test()
 async def test_quiesce_request_meets_valid(dut):
     bench = await quiesce_bench(dut, grant_latency=(10, 30), read_latency=(10, 30), snoop_rate=0.1,
@@ -1954,17 +1970,7 @@ async def test_quiesce_request_meets_valid(dut):
             await ctl.cycles(30)
 
             # Release, the waiting AW and AR go at D+1
-            drop = await drop_request(bench, source, rise)
-            await ctl.cycles(4)
-            bench.note(probe.first_after("aw", rise) == drop + 1,
-                  f"{what}: first AW after D={drop} at {probe.first_after('aw', rise)}")
-            bench.note(probe.first_after("ar", rise) == drop + 1,
-                  f"{what}: first AR after D={drop} at {probe.first_after('ar', rise)}")
-            for event, _ in bench.writes + bench.reads:
-                await event.wait()
-            problems, risen = probe.check_episode(rise, drop)
-            bench.note(risen is not None, f"{what}: no acknowledge in R={rise} D={drop}")
-            bench.failures += [f"{what}: {problem}" for problem in problems]
+            await end_episode(bench, source, rise, what)
     await bench.finish()
 
 
@@ -2025,17 +2031,7 @@ async def test_quiesce_ack_waits_for_inputs(dut):
             await ctl.cycles(20)
 
             # Drop, the later AW and AR go at D+1
-            drop = await drop_request(bench, source, rise)
-            await ctl.cycles(4)
-            bench.note(probe.first_after("aw", rise) == drop + 1,
-                  f"{what}: first AW after D={drop} at {probe.first_after('aw', rise)}")
-            bench.note(probe.first_after("ar", rise) == drop + 1,
-                  f"{what}: first AR after D={drop} at {probe.first_after('ar', rise)}")
-            for event, _ in bench.writes + bench.reads:
-                await event.wait()
-            problems, risen = probe.check_episode(rise, drop)
-            bench.note(risen is not None, f"{what}: no acknowledge in R={rise} D={drop}")
-            bench.failures += [f"{what}: {problem}" for problem in problems]
+            await end_episode(bench, source, rise, what)
     await bench.finish()
 
 
