@@ -7,8 +7,9 @@ from collections import deque
 from dataclasses import dataclass
 
 from home import (DATI_GRANT_DATA, DATI_READ_DATA, HomeNode, REQ_CANCEL, REQ_CRD_RETURN,
-                  REQ_READ, RSPA_ERROR, TAG_READ_BIT)
-from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR, RefModel
+                  REQ_GRANT_FULL, REQ_GRANT_PART, REQ_READ, RSPA_ERROR, TAG_READ_BIT)
+from refmodel import (FULL_MASK, Containment, ContainmentWorlds, LINE_BYTES, RESP_OKAY, RESP_SLVERR,
+                      RefModel, mask_bits)
 from regs import HDR
 
 # A held grant waits here until the test releases it
@@ -608,3 +609,502 @@ def watch_clears(env, clears):
             clears.append((env.cycle, env.ref.clear()))
 
     env._monitor = monitor
+
+
+# ============================================================================
+# Dense fault mix
+# ============================================================================
+
+# Faults that fail a write line on its own, so it may open a window
+OWN_FAIL_KINDS = ("error", "retry_fail", "hold")
+
+
+class DenseRefModel(RefModel):
+    """Outcomes of a fault mix in which faults, windows and clears overlap.
+
+    The home binds a fault to the line whose request takes it, so lines may be
+    shared by any number of writes and reads. Which lines lie in a window can
+    depend on retirement cycles that no port shows, so the containment state
+    is a set of worlds (ContainmentWorlds) that observations narrow down.
+    """
+
+    def __init__(self, relaxed_en=True, merge_en=True):
+        super().__init__(relaxed_en=relaxed_en, merge_en=merge_en)
+        self.worlds = ContainmentWorlds()
+        self.own_fail = {}
+        self.line_fault = {}
+        self.strict_before = {}
+        self.read_faults = {}
+        self.read_lines = {}
+        self.unsure_reads = {}
+        self.ar_cycles = set()
+        self.request_op = None
+
+    # Acceptance
+    def accept_aw(self, awid, addr, length, size, burst, lock, user, cycle):
+        before = len(self.strict_txns)
+        txn = super().accept_aw(awid, addr, length, size, burst, lock, user, cycle)
+        self.strict_before[txn.index] = before
+        return txn
+
+    def accept_ar(self, arid, addr, length, size, burst, cycle):
+        txn = super().accept_ar(arid, addr, length, size, burst, cycle)
+        self.ar_cycles.add(cycle)
+
+        # ARREADY is low in the cycle after a clear that closes a window
+        held = [index for index, clear in enumerate(self.worlds.clears) if clear[0] == cycle - 1]
+        if held and not self.worlds.keep(lambda world, view: not any(view.closed[index] for index in held)):
+            self._error(f"cycle {cycle}: {txn} accepted in the cycle after a clear that closed a window")
+        return txn
+
+    def clear(self, cycle):
+        """Clear taking effect now, after this cycle's AW and AR were accepted."""
+        self.worlds.clear(cycle, len(self.strict_txns), len(self.reads))
+
+    # Per world
+    def fails_in(self, view, line):
+        return line.order in self.own_fail or self.worlds.holds_line(view, line)
+
+    def maybe_contained(self, line):
+        return any(self.worlds.holds_line(view, line) for view in self.worlds.views_all())
+
+    def surely_contained(self, line):
+        return all(self.worlds.holds_line(view, line) for view in self.worlds.views_all())
+
+    # Requests, bound by the home
+    def candidates(self, addr):
+        """Lines that may have sent a request for `addr`: lines ahead of the sender have
+        retired in a window without a request."""
+        found = []
+        for line in self.pending_by_addr.get(addr, ()):
+            found.append(line)
+            if line.order in self.own_fail or not self.maybe_contained(line):
+                break
+        return found
+
+    def requester(self, addr):
+        found = self.candidates(addr)
+        if self.request_op is not None:
+            for line in found:
+                if (line.mask == FULL_MASK) == (self.request_op == 1):
+                    return line
+        return found[0] if found else None
+
+    def sole_requester(self, addr):
+        """The line that sent this request, when no other line can have sent it."""
+        found = self.candidates(addr)
+        if len(found) != 1 or found[0].order in self.own_fail or self.maybe_contained(found[0]):
+            return None
+        return found[0]
+
+    def bind_write(self, line, kind, cycle):
+        if kind in OWN_FAIL_KINDS:
+            txn = line.txn
+            first = txn.seq if txn.strict else self.strict_before[txn.index] + 1
+            self.own_fail[line.order] = kind
+            self.worlds.fail(line, first, cycle)
+            if kind == "error":
+                self.pending_by_addr[line.addr].remove(line)
+        else:
+            self.line_fault[line.order] = kind
+
+    def bind_read(self, addr, kind, tag, cycle):
+        self.read_faults.setdefault(addr, []).append([kind, tag, cycle, None])
+
+    def drop(self, addr, why, cycle):
+        """A CANCEL ended the oldest live line of `addr`, which must be failing."""
+        queue = self.pending_by_addr.get(addr)
+        if not queue:
+            return self._error(f"cycle {cycle}: {why} on line 0x{addr:x} with no write waiting")
+        line = queue[0]
+        if line.order not in self.own_fail:
+            if not self.worlds.keep(lambda world, view: self.worlds.holds_line(view, line)):
+                return self._error(f"cycle {cycle}: {why} ended {line}, which must commit")
+
+            # A line in a window sends its CANCEL as the head
+            self.worlds.retired_before(line.order, cycle)
+        queue.popleft()
+        return line
+
+    # Commits
+    def on_commit(self, addr, mask, data, pre_image, history_pos, cycle):
+        queue = self.pending_by_addr.get(addr)
+        if not queue:
+            return self._error(f"cycle {cycle}: COMMIT to line 0x{addr:x} with no accepted write waiting")
+        reasons = []
+        chosen = {}
+
+        def accept(world, view):
+            ahead = [line for line in queue if not self.fails_in(view, line)]
+            if not ahead:
+                reasons.append("every waiting write fails")
+                return False
+            line = ahead[0]
+            problem = self._commit_problem(line, view, mask, data, pre_image)
+            if problem:
+                reasons.append(problem)
+                return False
+            chosen.setdefault(line.order, line)
+            return True
+
+        self._advance_oldest()
+        if not self.worlds.keep(accept):
+            return self._error(f"cycle {cycle}: COMMIT to line 0x{addr:x}: {reasons[0]}")
+        line = chosen[min(chosen)]
+        if len(chosen) > 1:
+            self.worlds.keep(lambda world, view: [item for item in queue
+                                                  if not self.fails_in(view, item)][0] is line)
+
+        # Lines ahead of it retired in a window
+        while queue[0] is not line:
+            queue.popleft()
+        queue.popleft()
+        line.committed = True
+        line.history_pos = history_pos
+        line.commit_cycle = cycle
+        self.commits += 1
+        if line.txn.strict:
+            self.worlds.retired_before(line.order, cycle)
+        return line
+
+    def _commit_problem(self, line, view, mask, data, pre_image):
+        if not line.closed:
+            return f"{line} committed before its last beat was accepted"
+        if line.txn.strict:
+            for older in self.lines[self.oldest:line.order]:
+                if not (older.committed or older.empty or self.fails_in(view, older)):
+                    return f"strict {line} committed ahead of older {older}"
+        bits = mask_bits(line.mask)
+        if self.merge_en:
+            if mask != FULL_MASK:
+                return f"{line} COMMIT mask 0x{mask:016x}, merge builds commit full lines"
+            if (data & ~bits) != (pre_image & ~bits):
+                return f"{line} merged bytes differ from the home copy"
+        elif mask != line.mask:
+            return f"{line} COMMIT mask 0x{mask:016x}, expected 0x{line.mask:016x}"
+        if (data & bits) != (line.data & bits):
+            return f"{line} COMMIT data differs"
+        return None
+
+    def _advance_oldest(self):
+        # A line in a window of every world stays in one, because worlds only narrow and a
+        # later retirement never closes a window earlier
+        lines = self.lines
+        while self.oldest < len(lines):
+            line = lines[self.oldest]
+            if not (line.committed or line.empty or line.order in self.own_fail
+                    or (line.closed and self.surely_contained(line))):
+                break
+            self.oldest += 1
+
+    # AXI responses
+    def expected_bresp(self, view, txn):
+        if txn.rejected:
+            return RESP_SLVERR
+        for line in txn.lines:
+            if line.empty:
+                continue
+            if self.fails_in(view, line) or line.order in self.line_fault:
+                return RESP_SLVERR
+        return RESP_OKAY
+
+    def on_b(self, bid, bresp, cycle):
+        queue = self.b_pending.get(bid)
+        if not queue:
+            return self._error(f"cycle {cycle}: B with ID {bid} and no write outstanding")
+        txn = queue.popleft()
+        txn.bresp = bresp
+        if not txn.complete:
+            self._error(f"cycle {cycle}: B for {txn} before its last W beat")
+        reasons = []
+
+        def accept(world, view):
+            expected = self.expected_bresp(view, txn)
+            if bresp != expected:
+                reasons.append(f"B for {txn} is {bresp}, expected {expected}")
+                return False
+            for line in txn.lines:
+                if line.empty or self.fails_in(view, line) or self.line_fault.get(line.order) == "hold_comp":
+                    continue
+                if line.comp_cycle is None or line.comp_cycle >= cycle:
+                    reasons.append(f"B for {txn} before the COMP of {line}")
+                    return False
+            return True
+
+        self._advance_oldest()
+        if not self.worlds.keep(accept):
+            self._error(f"cycle {cycle}: {reasons[0]}")
+        return txn
+
+    def on_r(self, rid, rdata, rresp, rlast, cycle, history):
+        queue = self.r_pending.get(rid)
+        if not queue:
+            return self._error(f"cycle {cycle}: R beat with ID {rid} and no read outstanding")
+        txn = queue[0]
+        beat = txn.beats_seen
+        txn.beats_seen += 1
+        last = beat == len(txn.beats) - 1
+        if bool(rlast) != last:
+            self._error(f"cycle {cycle}: {txn} beat {beat} RLAST={rlast}, expected {int(last)}")
+        if last:
+            queue.popleft()
+        txn.values.append(rdata)
+        if txn.rejected:
+            if rresp != RESP_SLVERR or rdata != 0:
+                self._error(f"cycle {cycle}: rejected {txn} beat {beat} RRESP={rresp}, "
+                            f"expected SLVERR with zero data")
+            return txn
+
+        # Beats of one line carry one answer
+        line_addr = txn.beats[beat] // LINE_BYTES
+        seen = self.read_lines.setdefault(txn.index, {})
+        if line_addr in seen:
+            if seen[line_addr] != (rresp, rdata):
+                self._error(f"cycle {cycle}: {txn} beat {beat} answers line 0x{line_addr:x} "
+                            f"differently from its earlier beat")
+            return txn
+        seen[line_addr] = (rresp, rdata)
+
+        reasons = []
+        fault = self._read_fault(line_addr, rresp, rdata, cycle, history) if rresp != RESP_OKAY else None
+
+        def accept(world, view):
+            if self.worlds.holds_read(view, txn):
+                if rresp != RESP_SLVERR or rdata != 0:
+                    reasons.append(f"{txn} beat {beat} RRESP={rresp}, expected SLVERR with zero data "
+                                   f"from containment")
+                    return False
+                return True
+            if rresp != RESP_OKAY:
+                if fault is None:
+                    reasons.append(f"{txn} beat {beat} RRESP={rresp} with no fault on line 0x{line_addr:x}")
+                    return False
+                return True
+            problem = self._fresh_problem(view, txn, line_addr, rdata, history)
+            if problem:
+                reasons.append(problem)
+                return False
+            return True
+
+        if not self.worlds.keep(accept):
+            return self._error(f"cycle {cycle}: {reasons[0]}")
+
+        # A fault is used up only when no world answers the read by containment
+        if fault is not None:
+            contained = [self.worlds.holds_read(view, txn) for view in self.worlds.views_all()]
+            if not any(contained):
+                fault[3] = txn
+            elif not all(contained):
+                self.unsure_reads[line_addr] = self.unsure_reads.get(line_addr, 0) + 1
+        return txn
+
+    def _read_fault(self, line_addr, rresp, rdata, cycle, history):
+        """An unused read fault on the line that explains this answer, the most exact kind first."""
+        if rresp != RESP_SLVERR:
+            return None
+        unused = [fault for fault in self.read_faults.get(line_addr, ())
+                  if fault[3] is None and fault[2] < cycle]
+        exact = "error" if rdata == 0 else "poison"
+        for fault in sorted(unused, key=lambda fault: fault[0] != exact):
+            kind = fault[0]
+            if kind == "error" and rdata != 0:
+                continue
+            if kind == "poison" and rdata not in history.versions(line_addr):
+                continue
+            return fault
+        return None
+
+    def _fresh_problem(self, view, txn, line_addr, rdata, history):
+        if txn.stamp and not self.strict_txns[txn.stamp - 1].complete:
+            return f"{txn} returned before the data of older strict {self.strict_txns[txn.stamp - 1]} was accepted"
+        floor = 0
+        for line in self.strict_lines_by_addr.get(line_addr, ()):
+            if line.txn.seq > txn.stamp:
+                break
+            if self.fails_in(view, line):
+                continue
+            if not line.committed:
+                return f"{txn} returned line 0x{line_addr:x} before older strict {line} committed"
+            floor = max(floor, line.history_pos)
+        if rdata not in history.versions(line_addr)[floor:]:
+            return f"{txn} line 0x{line_addr:x} data matches no version at or after {floor}"
+        return None
+
+    # Registers at the end, once every line has retired
+    @staticmethod
+    def window_registers_of(view):
+        """(CONTAIN_OPEN, CONTAIN_FIRST, CONTAIN_LAST) of one world once every line has retired."""
+        first = view.windows[-1].first if view.windows else 0
+        closed = [window for window in view.windows if window.last is not None]
+        last = closed[-1].last if closed else 0
+        return int(view.open is not None), first & 0xFFFF, last & 0xFFFF
+
+    def window_registers(self):
+        return {self.window_registers_of(view) for view in self.worlds.views_all()}
+
+    def final_check(self, history):
+        reasons = []
+
+        def accept(world, view):
+            for line in self.lines:
+                if line.empty or self.fails_in(view, line):
+                    continue
+                if not line.committed:
+                    reasons.append(f"end: {line} never committed")
+                    return False
+                if line.comp_cycle is None:
+                    reasons.append(f"end: {line} never completed")
+                    return False
+            return True
+
+        if not self.worlds.keep(accept):
+            self._error(reasons[0])
+        for queue in self.b_pending.values():
+            for txn in queue:
+                self._error(f"end: {txn} never got B")
+        for queue in self.r_pending.values():
+            for txn in queue:
+                self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} R beats")
+        for txn in self.w_queue:
+            self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} W beats")
+
+        # Every read that took a fault answered SLVERR
+        for addr, faults in self.read_faults.items():
+            unused = sum(1 for fault in faults if fault[3] is None)
+            if unused > self.unsure_reads.get(addr, 0):
+                self._error(f"end: {unused} read faults on line 0x{addr:x} were never answered SLVERR")
+
+        # Final memory image, folded from the commits seen
+        for addr in history.addresses():
+            image = history.initial(addr)
+            for kind, payload in history.events(addr):
+                if kind == "phantom":
+                    image = payload
+                else:
+                    bits = mask_bits(payload.mask)
+                    image = (image & ~bits) | (payload.data & bits)
+            if image != history.memory(addr):
+                self._error(f"end: memory line 0x{addr:x} differs from the model image")
+        return self.errors
+
+
+class DenseHome(MixHome):
+    """Fault home that binds each fault to the request that takes it.
+
+    Faults are queued per line and taken by the next request of that line
+    whose sender the model can name. A request that may come from a line
+    already retired in a window leaves the fault for a later request.
+    """
+
+    def reset(self):
+        super().reset()
+        self.consumed = []
+        self.poisoned_tags = set()
+
+    def post(self, lane, delay, msg, on_send=None):
+        if lane == "dati" and msg[1] == DATI_GRANT_DATA and self.data_actions.get(msg[2]) == "poison":
+            self.poisoned_tags.add(msg[2])
+        super().post(lane, delay, msg, on_send)
+
+    def _process_dato(self):
+        # A merged line carries the poison of its GRANT_DATA
+        for msg in self.inbox["dato"]:
+            if msg.get("seen"):
+                continue
+            msg["seen"] = True
+            expected = int(msg["tag"] in self.poisoned_tags)
+            self.poisoned_tags.discard(msg["tag"])
+            if msg["poison"] != expected:
+                self.fail(f"COMMIT of line 0x{msg['addr']:x} tag {msg['tag']:#x} has poison "
+                          f"{msg['poison']}, expected {expected}")
+        super()._process_dato()
+
+    def _process_reqw(self):
+        for msg in self.inbox["reqw"]:
+            if msg["op"] == REQ_CANCEL and not msg.get("seen"):
+                msg["seen"] = True
+                self.comp_actions.pop(msg["tag"], None)
+                self.data_actions.pop(msg["tag"], None)
+                self.poisoned_tags.discard(msg["tag"])
+        super()._process_reqw()
+
+    def _grant_request(self, msg, state):
+        addr, tag, op = msg["addr"], msg["tag"], msg["op"]
+        if self.tags.get(tag) != addr:
+            self.comp_actions.pop(tag, None)
+            self.data_actions.pop(tag, None)
+        self.tags[tag] = addr
+        self.requests.append((self.now, op, tag, addr, msg["credited"]))
+        self.ref.request_op = op
+        if msg["credited"]:
+            HomeNode._grant_request(self, msg, state)
+            return
+
+        # The fault waits while the sender cannot be named, or for a partial grant
+        line = self.ref.sole_requester(addr)
+        queue = self.write_faults.get(addr)
+        action = None
+        if line is not None and queue and (queue[0] != "poison" or (self.merge_en and op == REQ_GRANT_PART)):
+            action = queue.popleft()
+        if action is None and addr not in self.victim_lines and self.rng.random() < self.retry_chance:
+            self._retry(tag)
+            return
+        if action is None:
+            HomeNode._grant_request(self, msg, state)
+            return
+        if (line.mask == FULL_MASK) != (op == REQ_GRANT_FULL):
+            self.fail(f"grant request op {op} for {line}")
+
+        self.consumed.append(("write", action, addr, tag, line))
+        self.ref.bind_write(line, action, self.now)
+        if action == "error":
+            self._send_error(tag, addr)
+            return
+        if action == "retry_fail":
+            self._retry(tag)
+            return
+        if action == "hold":
+            self.cfg.slow_lines[addr] = HELD
+        elif action == "poison":
+            self.data_actions[tag] = "poison"
+        else:
+            self.comp_actions[tag] = action
+        HomeNode._grant_request(self, msg, state)
+        self.cfg.slow_lines.pop(addr, None)
+
+    def _process_reqr(self):
+        inbox = self.inbox["reqr"]
+        kept = deque()
+        while inbox:
+            msg = inbox.popleft()
+            addr, tag = msg["addr"], msg["tag"]
+            if msg["op"] != REQ_READ:
+                kept.append(msg)
+                continue
+            if self.tags.get(tag) != addr:
+                self.data_actions.pop(tag, None)
+            self.tags[tag] = addr
+            self.requests.append((self.now, msg["op"], tag, addr, msg["credited"]))
+            action = None if msg["credited"] else self._next(self.read_faults, addr)
+            if action is None:
+                if (not msg["credited"] and addr not in self.victim_lines
+                        and self.rng.random() < self.retry_chance):
+                    self._consumed("reqr")
+                    self._retry(tag)
+                    continue
+                kept.append(msg)
+                continue
+            self.consumed.append(("read", action, addr, tag, None))
+            self.ref.bind_read(addr, action, tag, self.now)
+            if action == "error":
+                self._consumed("reqr")
+                self._send_error(tag, addr)
+                continue
+            if action == "retry":
+                self._consumed("reqr")
+                self._retry(tag)
+                continue
+            self.data_actions[tag] = action
+            kept.append(msg)
+        inbox.extend(kept)
+        HomeNode._process_reqr(self)

@@ -462,3 +462,170 @@ class RefModel:
     def _error(self, msg):
         self.errors.append(msg)
         raise AssertionError(msg)
+
+
+# ============================================================================
+# Containment with unseen retirement cycles
+# ============================================================================
+
+class FailingLine:
+    __slots__ = ("line", "first", "low", "high")
+
+    def __init__(self, line, first, low):
+        self.line = line
+        self.first = first
+        self.low = low
+        self.high = None
+
+
+class WorldView:
+    """Windows of one world, and whether each clear closed one."""
+    __slots__ = ("windows", "closed", "open")
+
+    def __init__(self):
+        self.windows = []
+        self.closed = []
+        self.open = None
+
+
+class ContainmentWorlds:
+    """Containment windows when the cycle in which a failed line retires is not seen.
+
+    A failed line opens its window in the cycle it retires as the head, which no
+    port shows. Failed lines retire in line order, and each lies between the
+    clears that its failure and a later strict commit bound. A world places
+    every failed line between two clears. Every placement that the observed
+    bounds allow is kept, and an observation drops the worlds it contradicts.
+    A clear that takes effect in the cycle a window opens finds it not yet open.
+    """
+
+    def __init__(self):
+        self.clears = []
+        self.failing = []
+        self.worlds = [()]
+        self.views = {}
+
+    # Events
+    def slots_through(self, cycle):
+        return sum(1 for clear in self.clears if clear[0] <= cycle)
+
+    def fail(self, line, first, cycle):
+        """Line `line` fails on its own; its window would start at `first`."""
+        record = FailingLine(line, first, self.slots_through(cycle))
+        index = len(self.failing)
+        while index and self.failing[index - 1].line.order > line.order:
+            index -= 1
+        self.failing.insert(index, record)
+        top = len(self.clears)
+        worlds = []
+        for world in self.worlds:
+            low = max(record.low, world[index - 1] if index else 0)
+            high = min(top, world[index]) if index < len(world) else top
+            worlds += [world[:index] + (slot,) + world[index:] for slot in range(low, high + 1)]
+        self._replace(worlds)
+
+    def clear(self, cycle, last, reads_before):
+        """A clear takes effect at strict sequence `last` after `reads_before` ARs."""
+        top = len(self.clears)
+        self.clears.append((cycle, last, reads_before))
+        worlds = []
+        for world in self.worlds:
+            worlds.append(world)
+            # Lines still free to retire after this clear move past it, youngest first
+            moved = list(world)
+            for index in range(len(world) - 1, -1, -1):
+                if world[index] != top or self.failing[index].high is not None:
+                    break
+                moved[index] = top + 1
+                worlds.append(tuple(moved))
+        self._replace(worlds)
+
+    def retired_before(self, order, cycle):
+        """Every failed line older than line `order` retired before `cycle`."""
+        bound = sum(1 for clear in self.clears if clear[0] < cycle)
+        changed = False
+        for index, record in enumerate(self.failing):
+            if record.line.order >= order:
+                break
+            if record.high is None or record.high > bound:
+                record.high = bound
+                changed = True
+        if changed:
+            self.keep(lambda world, view: all(
+                record.high is None or world[index] <= record.high
+                for index, record in enumerate(self.failing)))
+
+    # Worlds
+    def _replace(self, worlds):
+        # Worlds with the same windows and the same lines free to move past the next clear
+        # have the same future, so one of them is kept
+        self.views = {}
+        top = len(self.clears)
+        kept = {}
+        for world in worlds:
+            view = self.view(world)
+            key = (tuple((window.first, window.last, window.reads_before, window.opener.order)
+                         for window in view.windows),
+                   tuple(view.closed),
+                   tuple(slot if slot >= top - 1 else -1 for slot in world))
+            kept.setdefault(key, world)
+        self.worlds = list(kept.values())
+
+    def view(self, world):
+        view = self.views.get(world)
+        if view is not None:
+            return view
+        view = WorldView()
+        index = 0
+        for slot in range(len(self.clears) + 1):
+            while index < len(self.failing) and world[index] == slot:
+                record = self.failing[index]
+                index += 1
+                line = record.line
+                if view.open is not None:
+                    continue
+                if line.txn.strict and any(window.first <= line.txn.seq <= window.last
+                                           for window in view.windows):
+                    continue
+                view.open = Window(record.first, line)
+                view.windows.append(view.open)
+            if slot < len(self.clears):
+                _, last, reads_before = self.clears[slot]
+                view.closed.append(view.open is not None)
+                if view.open is not None:
+                    view.open.last = last
+                    view.open.reads_before = reads_before
+                    view.open = None
+        self.views[world] = view
+        return view
+
+    def keep(self, accept):
+        """Keep the worlds for which accept(world, view) holds; False when none is left."""
+        kept = [world for world in self.worlds if accept(world, self.view(world))]
+        if not kept:
+            return False
+        if len(kept) != len(self.worlds):
+            self.worlds = kept
+        return True
+
+    def views_all(self):
+        return [self.view(world) for world in self.worlds]
+
+    # Outcomes in one world
+    @staticmethod
+    def holds_line(view, line):
+        txn = line.txn
+        if not txn.strict:
+            return False
+        for window in view.windows:
+            opener = window.opener
+            if opener.txn is txn and opener.order > line.order:
+                continue
+            if window.first <= txn.seq and (window.last is None or txn.seq <= window.last):
+                return True
+        return False
+
+    @staticmethod
+    def holds_read(view, txn):
+        return any(window.first <= txn.stamp and (window.last is None or txn.index < window.reads_before)
+                   for window in view.windows)

@@ -22,7 +22,8 @@ SEEDS = int(os.environ.get("AGL_REGRESS_SEEDS", "50"))
 BUILDS = ("small", "small_no_merge", "small_no_relaxed")
 TESTS = (("tb_random", "test_random_mixed"),
          ("tb_random", "test_phantom_dirty_lines_random"),
-         ("tb_faults", "test_fault_mix"))
+         ("tb_faults", "test_fault_mix"),
+         ("tb_faults", "test_fault_mix_dense"))
 
 # Seeds run outermost, so a stopped run has covered every build and test alike
 CASES = [(module, name, build_name, seed) for seed in range(FIRST, FIRST + SEEDS)

@@ -5,6 +5,7 @@
 import heapq
 import os
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
@@ -13,8 +14,8 @@ from cocotbext.axi import AxiBurstType
 
 from env import NODE_ID, Env
 from home import REQ_READ, HomeConfig
-from home_faults import (HELD, LOG_TYPE, READ_KINDS, WINDOW_KINDS, WRITE_KINDS, MixHome, MixRefModel,
-                         watch_clears)
+from home_faults import (HELD, LOG_TYPE, READ_KINDS, WINDOW_KINDS, WRITE_KINDS, DenseHome, DenseRefModel,
+                         MixHome, MixRefModel, watch_clears)
 from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
 from tb_control import (ERR_ALL, ERR_BIT, ERR_TYPE, build_cfg_expected, field, offset, open_test,
@@ -795,3 +796,268 @@ async def test_partial_regranted_after_snoops(dut):
         check(await ctl.wait_resp(partial) == RESP_OKAY, f"delay {delay}: partial line")
         check(len(home.commit_of(partial_line)) == 1, f"delay {delay}: partial line commits")
     await ctl.finish()
+
+
+# ============================================================================
+# Dense fault mix
+# ============================================================================
+
+SHARED_BASE = 0x0000_5E00_0000
+SHARED_LINES = 48
+
+DENSE_WRITE_KINDS = ("error", "retry_fail", "hold", "comp_error", "hold_comp", "poison")
+OWN_FAIL = ("error", "retry_fail", "hold")
+
+
+def watch_dense_clears(env, clears):
+    """Tell the dense model of each clear in the cycle its APB write completes."""
+    dut = env.dut
+    address = HDR["CTRL_OFFSET"]
+    bit = HDR["CTRL_CONTAIN_CLEAR_MASK"]
+    sample = env._monitor
+
+    def monitor():
+        sample()
+        if (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value)
+                and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) & ~3 == address
+                and int(dut.apb_pwdata.value) & bit and int(dut.apb_pstrb.value) & 1):
+            env.ref.clear(env.cycle)
+            clears.append(env.cycle)
+
+    env._monitor = monitor
+
+
+class DenseMix(FaultMix):
+    """Fault mix with overlapping windows, clears under traffic and faults on shared lines."""
+
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        env = self.env
+        config = env.home.cfg
+        env.ref = DenseRefModel(relaxed_en=bool(env.relaxed_en), merge_en=bool(env.merge_en))
+        env.home = DenseHome(dut, env.ref, config, seed, NODE_ID, bool(env.merge_en), env.log)
+        env.home.trace = env.trace
+        env.home.retry_chance = 0.0 if self.limit_zero else 0.03
+        env.home.snoop_chance = 0.03
+        self.shared = [line_of(SHARED_BASE) + index for index in range(SHARED_LINES)]
+        env.home.victim_lines.update(self.shared)
+        self.dense_clears = []
+
+        # The dense model takes the cycle of each clear, so the fault mix's own watch is removed
+        del env._monitor
+        watch_dense_clears(env, self.dense_clears)
+        self.bound = 0
+        self.logged = {}
+
+    def own_failures(self):
+        return sum(1 for entry in self.home.consumed if entry[0] == "write" and entry[1] in OWN_FAIL)
+
+    # Stimulus on shared lines
+    def shared_write(self):
+        rng = self.rng
+        index = rng.randrange(SHARED_LINES - 1)
+        lines = 2 if index < SHARED_LINES - 2 and rng.random() < 0.25 else 1
+        addr = (line_of(SHARED_BASE) + index) * LINE_BYTES
+        relaxed = bool(self.env.relaxed_en) and rng.random() < 0.35
+        start = rng.choice((0, 0, 8, rng.randrange(LINE_BYTES)))
+        length = lines * LINE_BYTES - start
+        if length > 1 and rng.random() < 0.3:
+            length -= rng.randrange(min(length - 1, LINE_BYTES))
+        self.write(addr + start, rng.randbytes(length), rng.randrange(6), relaxed)
+
+    def shared_read(self):
+        rng = self.rng
+        index = rng.randrange(SHARED_LINES - 2)
+        addr = (line_of(SHARED_BASE) + index) * LINE_BYTES
+        size = rng.choice((6, 6, 5, 3))
+        start = rng.randrange(0, LINE_BYTES, 1 << size)
+        self.read(addr + start, rng.randint(1, 2 * LINE_BYTES - start), rng.randrange(6), size=size)
+
+    def victim(self):
+        rng = self.rng
+        line = rng.choice(self.shared[:-1])
+        addr = line * LINE_BYTES
+        axi_id = 0x40 + rng.randrange(8)
+        if rng.random() < 0.6:
+            kinds = [kind for kind in DENSE_WRITE_KINDS
+                     if (kind != "retry_fail" or self.limit_zero) and (kind != "poison" or self.env.merge_en)]
+            kind = rng.choice(kinds)
+            relaxed = bool(self.env.relaxed_en) and rng.random() < 0.35
+            start, length = (8, 24) if kind == "poison" else (0, LINE_BYTES)
+            self.home.inject(line, HOME_ACTION["write"][kind])
+            self.write(addr + start, rng.randbytes(length), axi_id, relaxed)
+        else:
+            kinds = [kind for kind in READ_KINDS if kind != "retry_fail" or self.limit_zero]
+            kind = rng.choice(kinds)
+            self.home.inject(line, HOME_ACTION["read"][kind], read=True)
+            self.read(addr, LINE_BYTES, axi_id)
+        self.counts["victims"] += 1
+
+    async def traffic(self):
+        rng = self.rng
+        while not self.done:
+            self.pending = [event for event in self.pending if not event.is_set()]
+            if self.paused or len(self.pending) > 40:
+                await RisingEdge(self.dut.clk)
+                continue
+            roll = rng.random()
+            if roll < 0.10:
+                self.victim()
+            elif roll < 0.30:
+                self.shared_write()
+            elif roll < 0.45:
+                self.shared_read()
+            elif roll < 0.75:
+                self.background_write()
+            else:
+                self.background_read()
+            for _ in range(rng.choice((0, 0, 1, 2, 4, 10))):
+                await RisingEdge(self.dut.clk)
+
+    # Clears under traffic
+    async def clear_now(self):
+        count = len(self.dense_clears)
+        await self.write_reg("CTRL", CLEAR)
+        await self.until(lambda: len(self.dense_clears) > count, 20, "clear seen on APB")
+        self.counts["clear"] += 1
+
+    async def wait_or_failure(self, cycles):
+        """Run up to `cycles`, returning early once a write fails on its own."""
+        seen = self.own_failures()
+        for _ in range(cycles):
+            await self.tick()
+            if self.own_failures() > seen:
+                return True
+        return False
+
+    # Error log
+    def fault_of(self, kind, addr, axi_id, tag):
+        """The bound fault that explains one log entry, or a reason why none does."""
+        for index, (side, action, line, fault_tag, model_line) in enumerate(self.home.consumed):
+            if self.logged.get(index) or line != line_of(addr):
+                continue
+            want = ERR_TYPE[LOG_TYPE[(side, DENSE_KIND[side][action])]]
+            if want != kind:
+                continue
+            if side == "write" and model_line.txn.awid != axi_id:
+                continue
+            if side == "read" and axi_id not in {txn.arid for txn in self.ref.reads
+                                                 if line in {beat // LINE_BYTES for beat in txn.beats}}:
+                continue
+            tags = {request[2] for request in self.home.requests if request[3] == line}
+            if tag not in tags:
+                continue
+            return index
+        return None
+
+    async def check_log(self):
+        count = await self.read_reg("ERR_LOG_COUNT")
+        status = await self.read_reg("ERR_STATUS")
+        self.overflow |= bool(status & ERR_BIT["LOG_OVERFLOW"])
+        for _ in range(count):
+            info = await self.read_reg("ERR_LOG_INFO")
+            low = await self.read_reg("ERR_LOG_ADDR_LO")
+            high = await self.read_reg("ERR_LOG_ADDR_HI")
+            await self.write_reg("ERR_LOG_POP", 1)
+            addr = field(high, "ERR_LOG_ADDR_HI", "ADDR") << 32 | field(low, "ERR_LOG_ADDR_LO", "ADDR")
+            kind = field(info, "ERR_LOG_INFO", "TYPE")
+            axi_id = field(info, "ERR_LOG_INFO", "ID")
+            tag = field(info, "ERR_LOG_INFO", "TAG")
+            index = self.fault_of(kind, addr, axi_id, tag)
+            check(index is not None, f"log entry type {kind} ID {axi_id:#x} tag {tag:#x} at 0x{addr:x} "
+                                     f"matches no fault the home bound")
+            self.logged[index] = True
+            name = [name for name, value in ERR_TYPE.items() if value == kind][0]
+            check(status & ERR_BIT[name], f"ERR_STATUS 0x{status:x} lacks the {name} bit")
+
+    def check_log_complete(self):
+        """Every bound fault on a line that no world contains has logged, unless the log overflowed."""
+        if self.overflow:
+            return
+        for index, (side, action, line, tag, model_line) in enumerate(self.home.consumed):
+            if self.logged.get(index):
+                continue
+            if side == "write" and self.ref.maybe_contained(model_line):
+                continue
+            raise AssertionError(f"{side} fault {action} on line 0x{line:x} tag {tag:#x} never logged")
+
+    async def check_windows(self, when):
+        status = await self.read_reg("STATUS")
+        first = await self.read_reg("CONTAIN_FIRST")
+        last = await self.read_reg("CONTAIN_LAST")
+        seen = (int(bool(status & HDR["STATUS_CONTAIN_OPEN_MASK"])), first, last)
+        allowed = self.ref.window_registers()
+        if not self.ref.worlds.keep(lambda world, view: seen == self.ref.window_registers_of(view)):
+            self.mismatches.append(f"{when}: CONTAIN_OPEN, CONTAIN_FIRST, CONTAIN_LAST read {seen}, "
+                                   f"the model allows {sorted(allowed)}")
+
+    async def finish(self):
+        self.done = True
+        self.paused = True
+        await self.until(lambda: self.env.axi_idle() and not self.home.busy()
+                         and not self.home.holding(), 30_000, "drain at the end")
+        await self.run(30)
+
+        # Drained, so every failed line has retired
+        self.ref.worlds.retired_before(len(self.ref.lines) + 1, self.env.cycle)
+        await self.check_windows("end")
+        await self.clear_now()
+        await self.run(4)
+        await self.check_windows("after the last clear")
+        await self.run(40)
+        await self.check_log()
+        await self.run(40)
+        await self.check_log()
+        self.check_log_complete()
+        errors = await self.read_reg("ERR_STATUS")
+        check(int(self.dut.irq.value) == int(errors != 0),
+              f"irq_o is {int(self.dut.irq.value)} with ERR_STATUS 0x{errors:x} and every enable set")
+        await self.write_reg("ERR_STATUS", ERR_ALL)
+        check(await self.read_reg("ERR_STATUS") == 0, "ERR_STATUS not clear after W1C at the end")
+        status = await self.read_reg("STATUS")
+        idle = HDR["STATUS_WR_IDLE_MASK"] | HDR["STATUS_RD_IDLE_MASK"]
+        check(status & idle == idle, f"STATUS 0x{status:x} not idle after the drain")
+        self.check_poison()
+        await self.env.finish()
+        check(self.home.crd_tokens == 0,
+              f"{self.home.crd_tokens} credit grants neither used nor returned")
+        faults = Counter(f"{side} {action}" for side, action, *_ in self.home.consumed)
+        self.env.log.info("dense fault mix: %s, faults taken %s, %d writes and %d reads, %d worlds left, "
+                          "log overflow %s", self.counts, dict(faults), len(self.ref.writes),
+                          len(self.ref.reads), len(self.ref.worlds.worlds), self.overflow)
+        check(not self.mismatches, "; ".join(self.mismatches))
+
+    def check_poison(self):
+        # The dense home checks the poison bit of every COMMIT as it arrives
+        pass
+
+
+DENSE_KIND = {"write": {value: key for key, value in HOME_ACTION["write"].items()},
+              "read": {value: key for key, value in HOME_ACTION["read"].items()}}
+
+
+@cocotb.test()
+async def test_fault_mix_dense(dut):
+    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+    mix = DenseMix(dut, seed)
+    rng = mix.rng
+    await mix.start()
+    if rng.random() < 0.5:
+        mix.env.backpressure(b_busy=0.2, r_busy=0.4)
+    cocotb.start_soon(mix.traffic())
+
+    for step in range(30):
+        failed = await mix.wait_or_failure(rng.randint(40, 300))
+        if failed and rng.random() < 0.6:
+            # A clear soon after the failure, while its line may still be retiring
+            await mix.run(rng.randrange(30))
+            await mix.clear_now()
+        elif rng.random() < 0.55:
+            await mix.clear_now()
+        elif rng.random() < 0.1:
+            await mix.quiesce_step()
+        if step % 3 == 2:
+            await mix.check_log()
+    await mix.finish()
+    check(mix.counts["victims"] >= 10, f"only {mix.counts['victims']} victims were drawn")
+    check(mix.own_failures() >= 3, f"only {mix.own_failures()} writes failed on their own")

@@ -152,6 +152,9 @@ CASES += [("tb_faults", name, build_name, 55) for build_name in ("small", "defau
 CASES += [("tb_review", name, "small", 61) for name in
           ("test_read_held_across_three_clears", "test_read_waits_across_sequence_wrap",
            "test_failure_while_window_open", "test_error_after_clear")]
+# Dense fault mix: overlapping windows, clears under traffic, faults on shared lines
+CASES += [("tb_faults", "test_fault_mix_dense", build_name, seed) for build_name, seed in
+          (("small", 71), ("small", 72), ("small_no_relaxed", 73), ("small_no_relaxed", 74))]
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
