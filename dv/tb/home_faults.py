@@ -703,7 +703,8 @@ class DenseRefModel(RefModel):
             first = txn.seq if txn.strict else self.strict_before[txn.index] + 1
             self.own_fail[line.order] = kind
             self.worlds.fail(line, first, cycle)
-            if kind == "error":
+            # ERROR and a RETRY past the limit end the record at once (section 4.2)
+            if kind in ("error", "retry_fail"):
                 self.pending_by_addr[line.addr].remove(line)
         else:
             self.line_fault[line.order] = kind

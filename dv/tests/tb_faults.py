@@ -1022,9 +1022,12 @@ class DenseMix(FaultMix):
         check(self.home.crd_tokens == 0,
               f"{self.home.crd_tokens} credit grants neither used nor returned")
         faults = Counter(f"{side} {action}" for side, action, *_ in self.home.consumed)
+        views = self.ref.worlds.views_all()
         self.env.log.info("dense fault mix: %s, faults taken %s, %d writes and %d reads, %d worlds left, "
-                          "log overflow %s", self.counts, dict(faults), len(self.ref.writes),
-                          len(self.ref.reads), len(self.ref.worlds.worlds), self.overflow)
+                          "windows %s, clears closing one %s, log overflow %s", self.counts, dict(faults),
+                          len(self.ref.writes), len(self.ref.reads), len(views),
+                          sorted({len(view.windows) for view in views}),
+                          sorted({sum(view.closed) for view in views}), self.overflow)
         check(not self.mismatches, "; ".join(self.mismatches))
 
     def check_poison(self):
