@@ -709,6 +709,10 @@ class DenseRefModel(RefModel):
         else:
             self.line_fault[line.order] = kind
 
+    def poison_dropped(self, line):
+        """The poisoned grant of the line was cancelled, so either response is allowed."""
+        self.line_fault[line.order] = "poison_cancelled"
+
     def bind_read(self, addr, kind, tag, cycle):
         self.read_faults.setdefault(addr, []).append([kind, tag, cycle, None])
 
@@ -800,14 +804,19 @@ class DenseRefModel(RefModel):
 
     # AXI responses
     def expected_bresp(self, view, txn):
+        """Allowed BRESP values in one world."""
         if txn.rejected:
-            return RESP_SLVERR
+            return {RESP_SLVERR}
+        allowed = {RESP_OKAY}
         for line in txn.lines:
             if line.empty:
                 continue
-            if self.fails_in(view, line) or line.order in self.line_fault:
-                return RESP_SLVERR
-        return RESP_OKAY
+            fault = self.line_fault.get(line.order)
+            if self.fails_in(view, line) or (fault and fault != "poison_cancelled"):
+                return {RESP_SLVERR}
+            if fault == "poison_cancelled":
+                allowed.add(RESP_SLVERR)
+        return allowed
 
     def on_b(self, bid, bresp, cycle):
         queue = self.b_pending.get(bid)
@@ -821,8 +830,8 @@ class DenseRefModel(RefModel):
 
         def accept(world, view):
             expected = self.expected_bresp(view, txn)
-            if bresp != expected:
-                reasons.append(f"B for {txn} is {bresp}, expected {expected}")
+            if bresp not in expected:
+                reasons.append(f"B for {txn} is {bresp}, expected {sorted(expected)}")
                 return False
             for line in txn.lines:
                 if line.empty or self.fails_in(view, line) or self.line_fault.get(line.order) == "hold_comp":
@@ -1001,10 +1010,17 @@ class DenseHome(MixHome):
         super().reset()
         self.consumed = []
         self.poisoned_tags = set()
+        self.poison_lines = {}
 
     def post(self, lane, delay, msg, on_send=None):
-        if lane == "dati" and msg[1] == DATI_GRANT_DATA and self.data_actions.get(msg[2]) == "poison":
-            self.poisoned_tags.add(msg[2])
+        # A snoop may cancel a poisoned grant, and the line then merges a clean GRANT_DATA
+        if lane == "dati" and msg[1] == DATI_GRANT_DATA:
+            tag = msg[2]
+            if self.data_actions.get(tag) == "poison":
+                self.poisoned_tags.add(tag)
+            elif tag in self.poisoned_tags:
+                self.poisoned_tags.discard(tag)
+                self.ref.poison_dropped(self.poison_lines[tag])
         super().post(lane, delay, msg, on_send)
 
     def _process_dato(self):
@@ -1068,6 +1084,7 @@ class DenseHome(MixHome):
             self.cfg.slow_lines[addr] = HELD
         elif action == "poison":
             self.data_actions[tag] = "poison"
+            self.poison_lines[tag] = line
         else:
             self.comp_actions[tag] = action
         HomeNode._grant_request(self, msg, state)

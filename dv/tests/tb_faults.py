@@ -809,8 +809,11 @@ DENSE_WRITE_KINDS = ("error", "retry_fail", "hold", "comp_error", "hold_comp", "
 OWN_FAIL = ("error", "retry_fail", "hold")
 
 
-def watch_dense_clears(env, clears):
-    """Tell the dense model of each clear in the cycle its APB write completes."""
+def watch_dense_clears(env, clears, presented):
+    """Tell the dense model of each clear in the cycle its APB write completes.
+
+    The cycle of every clear followed by ARVALID in the next cycle goes to `presented`.
+    """
     dut = env.dut
     address = HDR["CTRL_OFFSET"]
     bit = HDR["CTRL_CONTAIN_CLEAR_MASK"]
@@ -818,6 +821,8 @@ def watch_dense_clears(env, clears):
 
     def monitor():
         sample()
+        if clears and clears[-1] == env.cycle - 1 and int(dut.s_axi_arvalid.value):
+            presented.append(clears[-1])
         if (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value)
                 and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) & ~3 == address
                 and int(dut.apb_pwdata.value) & bit and int(dut.apb_pstrb.value) & 1):
@@ -845,7 +850,8 @@ class DenseMix(FaultMix):
 
         # The dense model takes the cycle of each clear, so the fault mix's own watch is removed
         del env._monitor
-        watch_dense_clears(env, self.dense_clears)
+        self.ar_after_clear = []
+        watch_dense_clears(env, self.dense_clears, self.ar_after_clear)
         self.bound = 0
         self.logged = {}
 
@@ -977,7 +983,8 @@ class DenseMix(FaultMix):
         for index, (side, action, line, tag, model_line) in enumerate(self.home.consumed):
             if self.logged.get(index):
                 continue
-            if side == "write" and self.ref.maybe_contained(model_line):
+            if side == "write" and (self.ref.maybe_contained(model_line)
+                                    or self.ref.line_fault.get(model_line.order) == "poison_cancelled"):
                 continue
             raise AssertionError(f"{side} fault {action} on line 0x{line:x} tag {tag:#x} never logged")
 
@@ -1023,11 +1030,15 @@ class DenseMix(FaultMix):
               f"{self.home.crd_tokens} credit grants neither used nor returned")
         faults = Counter(f"{side} {action}" for side, action, *_ in self.home.consumed)
         views = self.ref.worlds.views_all()
+        clears = self.ref.worlds.clears
+        tested = sorted({sum(1 for index, clear in enumerate(clears)
+                             if view.closed[index] and clear[0] in self.ar_after_clear) for view in views})
         self.env.log.info("dense fault mix: %s, faults taken %s, %d writes and %d reads, %d worlds left, "
-                          "windows %s, clears closing one %s, log overflow %s", self.counts, dict(faults),
+                          "windows %s, clears closing one %s, of them followed by ARVALID %s, "
+                          "log overflow %s", self.counts, dict(faults),
                           len(self.ref.writes), len(self.ref.reads), len(views),
                           sorted({len(view.windows) for view in views}),
-                          sorted({sum(view.closed) for view in views}), self.overflow)
+                          sorted({sum(view.closed) for view in views}), tested, self.overflow)
         check(not self.mismatches, "; ".join(self.mismatches))
 
     def check_poison(self):
