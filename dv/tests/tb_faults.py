@@ -1062,6 +1062,10 @@ async def test_fault_mix_dense(dut):
 
     for step in range(30):
         failed = await mix.wait_or_failure(rng.randint(40, 300))
+
+        # Every clear can double the worlds of lines not yet known to have retired
+        if len(mix.ref.worlds.worlds) > 256:
+            continue
         if failed and rng.random() < 0.6:
             # A clear soon after the failure, while its line may still be retiring
             await mix.run(rng.randrange(30))
