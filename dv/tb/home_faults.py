@@ -637,7 +637,7 @@ class DenseRefModel(RefModel):
         self.read_faults = {}
         self.read_lines = {}
         self.unsure_reads = {}
-        self.ar_cycles = set()
+        self.read_done = {}
         self.request_op = None
 
     # Acceptance
@@ -649,7 +649,6 @@ class DenseRefModel(RefModel):
 
     def accept_ar(self, arid, addr, length, size, burst, cycle):
         txn = super().accept_ar(arid, addr, length, size, burst, cycle)
-        self.ar_cycles.add(cycle)
 
         # ARREADY is low in the cycle after a clear that closes a window
         held = [index for index, clear in enumerate(self.worlds.clears) if clear[0] == cycle - 1]
@@ -858,6 +857,7 @@ class DenseRefModel(RefModel):
             self._error(f"cycle {cycle}: {txn} beat {beat} RLAST={rlast}, expected {int(last)}")
         if last:
             queue.popleft()
+            self.read_done[txn.index] = cycle
         txn.values.append(rdata)
         if txn.rejected:
             if rresp != RESP_SLVERR or rdata != 0:

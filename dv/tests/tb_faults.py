@@ -1031,14 +1031,17 @@ class DenseMix(FaultMix):
         faults = Counter(f"{side} {action}" for side, action, *_ in self.home.consumed)
         views = self.ref.worlds.views_all()
         clears = self.ref.worlds.clears
+        spanning = sum(1 for txn in self.ref.reads if txn.values and any(
+            txn.cycle <= clear[0] < self.ref.read_done.get(txn.index, 0) for clear in clears))
         tested = sorted({sum(1 for index, clear in enumerate(clears)
                              if view.closed[index] and clear[0] in self.ar_after_clear) for view in views})
         self.env.log.info("dense fault mix: %s, faults taken %s, %d writes and %d reads, %d worlds left, "
                           "windows %s, clears closing one %s, of them followed by ARVALID %s, "
+                          "reads answered after a clear that followed their AR %d, "
                           "log overflow %s", self.counts, dict(faults),
                           len(self.ref.writes), len(self.ref.reads), len(views),
                           sorted({len(view.windows) for view in views}),
-                          sorted({sum(view.closed) for view in views}), tested, self.overflow)
+                          sorted({sum(view.closed) for view in views}), tested, spanning, self.overflow)
         check(not self.mismatches, "; ".join(self.mismatches))
 
     def check_poison(self):
