@@ -852,7 +852,6 @@ class DenseMix(FaultMix):
         del env._monitor
         self.ar_after_clear = []
         watch_dense_clears(env, self.dense_clears, self.ar_after_clear)
-        self.bound = 0
         self.logged = {}
 
     def own_failures(self):
@@ -1024,7 +1023,6 @@ class DenseMix(FaultMix):
         status = await self.read_reg("STATUS")
         idle = HDR["STATUS_WR_IDLE_MASK"] | HDR["STATUS_RD_IDLE_MASK"]
         check(status & idle == idle, f"STATUS 0x{status:x} not idle after the drain")
-        self.check_poison()
         await self.env.finish()
         check(self.home.crd_tokens == 0,
               f"{self.home.crd_tokens} credit grants neither used nor returned")
@@ -1043,10 +1041,6 @@ class DenseMix(FaultMix):
                           sorted({len(view.windows) for view in views}),
                           sorted({sum(view.closed) for view in views}), tested, spanning, self.overflow)
         check(not self.mismatches, "; ".join(self.mismatches))
-
-    def check_poison(self):
-        # The dense home checks the poison bit of every COMMIT as it arrives
-        pass
 
 
 DENSE_KIND = {"write": {value: key for key, value in HOME_ACTION["write"].items()},
