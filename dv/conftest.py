@@ -7,6 +7,9 @@ LONG_FIRST = ("throughput", "-default-", "random", "test_units.py")
 
 
 def rank(item):
+    # A seed regression keeps its own order, so that a stopped run has covered whole seeds
+    if "regress.py" in item.nodeid:
+        return len(LONG_FIRST)
     for position, word in enumerate(LONG_FIRST):
         if word in item.nodeid:
             return position
