@@ -919,6 +919,49 @@ class DenseMix(FaultMix):
             for _ in range(rng.choice((0, 0, 1, 2, 4, 10))):
                 await RisingEdge(self.dut.clk)
 
+    # Quiesce
+    async def quiesce_step(self):
+        """Quiesce under the dense mix.
+
+        A snoop may still be in flight at the acknowledge when it meets a line whose
+        CANCEL has just left, because section 9 drains trackers, records, B slots and R
+        beats but not snoops. The home must be idle by the end of the quiesced cycles,
+        and no request or commit may leave while quiesced.
+        """
+        dut = self.dut
+        ref = self.ref
+        home = self.home
+        dut.quiesce_req.value = 1
+        await self.run(4)
+        writes, reads = len(ref.writes), len(ref.reads)
+        for _ in range(20_000):
+            if int(dut.quiesce_ack.value):
+                break
+            check(len(ref.writes) == writes and len(ref.reads) == reads,
+                  f"cycle {self.env.cycle}: AW or AR accepted during quiesce")
+            await self.tick()
+        else:
+            raise AssertionError("quiesce_ack not raised within 20000 cycles")
+        open_writes = sum(len(queue) for queue in ref.b_pending.values())
+        open_reads = sum(len(queue) for queue in ref.r_pending.values())
+        check(not open_writes and not open_reads,
+              f"quiesce_ack with {open_writes} writes and {open_reads} reads unanswered")
+        requests, commits = len(home.requests), len(home.commits)
+        for _ in range(20):
+            await self.tick()
+            check(int(dut.quiesce_ack.value), "quiesce_ack dropped while requested")
+            check(len(ref.writes) == writes and len(ref.reads) == reads,
+                  "AW or AR accepted while quiesced")
+            check(len(home.requests) == requests and len(home.commits) == commits,
+                  f"cycle {self.env.cycle}: request or COMMIT sent while quiesced")
+        live = [hex(addr) for addr, state in home.lines.items() if state.grant is not None or state.reads]
+        check(not live and not home.snoops and not home.holding(),
+              f"quiesced for 20 cycles while the home holds grants or reads of {live}, "
+              f"{len(home.snoops)} snoops or a withheld message")
+        dut.quiesce_req.value = 0
+        await self.until(lambda: not int(dut.quiesce_ack.value), 10, "quiesce_ack drop")
+        self.counts["quiesce"] += 1
+
     # Clears under traffic
     async def clear_now(self):
         count = len(self.dense_clears)

@@ -152,9 +152,13 @@ CASES += [("tb_faults", name, build_name, 55) for build_name in ("small", "defau
 CASES += [("tb_review", name, "small", 61) for name in
           ("test_read_held_across_three_clears", "test_read_waits_across_sequence_wrap",
            "test_failure_while_window_open", "test_error_after_clear")]
-# Dense fault mix: overlapping windows, clears under traffic, faults on shared lines
+# Dense fault mix: overlapping windows, clears under traffic, faults on shared lines. Seeds from
+# make regress: a quiesce acknowledged with a snoop in flight to a line whose CANCEL had left
+# (small_no_relaxed 1019), and the merge assertion with a window open (small 1029,
+# small_no_relaxed 1007)
 CASES += [("tb_faults", "test_fault_mix_dense", build_name, seed) for build_name, seed in
-          (("small", 71), ("small", 72), ("small_no_relaxed", 73), ("small_no_relaxed", 74))]
+          (("small", 71), ("small", 72), ("small_no_relaxed", 73), ("small_no_relaxed", 74),
+           ("small_no_relaxed", 1019), ("small", 1029), ("small_no_relaxed", 1007))]
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
@@ -162,6 +166,12 @@ KNOWN_ISSUES = {
                                 "line gets GRANT_DATA again after snoop cancels; not reduced"),
     "test_read_waits_across_sequence_wrap-small-61": ("the read engine's a_gate_ordered assertion fires when reads "
                                                       "that waited while 32,769 strict writes committed pass the gate"),
+    "test_fault_mix_dense-small-1029": ("RTL assertion a_merge_done_expected in the ordering engine three cycles "
+                                        "after GRANT_DATA reaches a strict partial line that an open window holds, "
+                                        "while the head retires contained lines"),
+    "test_fault_mix_dense-small_no_relaxed-1007": ("RTL assertion a_merge_done_expected in the ordering engine about "
+                                                   "nine cycles after a strict partial line in an open window gets "
+                                                   "GRANT_DATA again after a snoop cancelled its first grant"),
 }
 
 
