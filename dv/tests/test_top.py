@@ -161,8 +161,22 @@ CASES += [("tb_review", "test_read_held_past_clear_relaxed_fail", build_name, 62
 CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
           for build_name in ("small", "small_no_relaxed")]
 
+# Dense fault mix: overlapping windows, clears under traffic, faults on shared lines. Seeds from
+# make regress: a quiesce acknowledged with a snoop in flight to a line whose CANCEL had left
+# (small_no_relaxed 1019), and the merge assertion with a window open (small 1029,
+# small_no_relaxed 1007)
+CASES += [("tb_faults", "test_fault_mix_dense", build_name, seed) for build_name, seed in
+          (("small", 71), ("small", 72), ("small_no_relaxed", 73), ("small_no_relaxed", 74),
+           ("small_no_relaxed", 1019), ("small", 1029), ("small_no_relaxed", 1007))]
+
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
+    "test_fault_mix_dense-small-1029": ("RTL assertion a_merge_done_expected in the ordering engine three cycles "
+                                        "after GRANT_DATA reaches a strict partial line that an open window holds, "
+                                        "while the head retires contained lines"),
+    "test_fault_mix_dense-small_no_relaxed-1007": ("RTL assertion a_merge_done_expected in the ordering engine about "
+                                                   "nine cycles after a strict partial line in an open window gets "
+                                                   "GRANT_DATA again after a snoop cancelled its first grant"),
 }
 
 
