@@ -455,8 +455,12 @@ class MixRefModel(FaultRefModel):
             self.write_kind[txn.index] = kind
             if kind in WINDOW_KINDS:
                 first = txn.seq if txn.strict else len(self.strict_txns) + 1
-                self.contain.open(first, txn.index)
+                self.victim_window(first, txn.index)
         return txn
+
+    def victim_window(self, first, opener):
+        """A failing victim opens its window at acceptance."""
+        self.contain.open(first, opener)
 
     def accept_ar(self, arid, addr, length, size, burst, cycle):
         txn = RefModel.accept_ar(self, arid, addr, length, size, burst, cycle)

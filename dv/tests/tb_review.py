@@ -10,8 +10,8 @@ from cocotb.triggers import FallingEdge
 
 from env import FIRE_AW, FIRE_R
 from home import REQ_READ, RSPA_ERROR
-from home_faults import WINDOW_KINDS, MixRefModel, watch_clears
-from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR, RefModel
+from home_faults import MixRefModel, watch_clears
+from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
 from tb_control import FAST_HOME, build_cfg_expected, check, line_of, open_test
 from tb_faults import CLEAR, PAGE, fail_strict, reads_sent, starve_reads
@@ -485,16 +485,8 @@ class TimedWindowRefModel(MixRefModel):
         super().__init__(relaxed_en=relaxed_en, merge_en=merge_en)
         self.pending_windows = deque()
 
-    def accept_aw(self, awid, addr, length, size, burst, lock, user, cycle):
-        txn = RefModel.accept_aw(self, awid, addr, length, size, burst, lock, user, cycle)
-        waiting = self.waiting_victims["write"].get(addr)
-        if waiting:
-            kind = waiting.popleft()
-            self.write_kind[txn.index] = kind
-            if kind in WINDOW_KINDS:
-                first = txn.seq if txn.strict else len(self.strict_txns) + 1
-                self.pending_windows.append((first, txn.index))
-        return txn
+    def victim_window(self, first, opener):
+        self.pending_windows.append((first, opener))
 
     def window_opens(self, cycle=None):
         """The oldest failing victim retires, and opens a window unless one is open."""

@@ -171,12 +171,6 @@ CASES += [("tb_faults", "test_fault_mix_dense", build_name, seed) for build_name
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
-    "test_fault_mix_dense-small-1029": ("RTL assertion a_merge_done_expected in the ordering engine three cycles "
-                                        "after GRANT_DATA reaches a strict partial line that an open window holds, "
-                                        "while the head retires contained lines"),
-    "test_fault_mix_dense-small_no_relaxed-1007": ("RTL assertion a_merge_done_expected in the ordering engine about "
-                                                   "nine cycles after a strict partial line in an open window gets "
-                                                   "GRANT_DATA again after a snoop cancelled its first grant"),
 }
 
 
