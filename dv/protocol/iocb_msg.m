@@ -12,11 +12,12 @@ const
   DQD      : 1;   -- DAT.O lane depth
   RLIM     : 1;   -- retry limit
   MAXV     : 5;   -- data versions per line
-  RTAG     : NS;  -- tag of the read tracker
+  NRD      : 2;   -- read slots per bridge
+  RTAG     : NS;  -- tag of the first read tracker
 
   -- events of a run, set per configuration by run_models.sh
   PHANTOM  : 1;   -- phantom agent on line 0
-  READS    : 1;   -- one read by bridge 0
+  READS    : 1;   -- reads by bridge 0, at most NRD
   RELAXED  : 1;   -- second write of bridge 0 may be relaxed
   PARTIAL  : 1;   -- second write of bridge 0 may be partial
   ERRORS   : 0;   -- ERROR on a write request
@@ -32,7 +33,8 @@ type
   Bid  : 0..NB-1;
   Lid  : 0..NL-1;
   Sid  : 0..NS-1;
-  Tag  : 0..NS;
+  Tag  : 0..NS+NRD-1;
+  Rid  : 0..NRD-1;
   Ver  : 0..MAXV;
   Seq  : 0..NS+1;
   Cnt  : 0..NS+2;
@@ -81,6 +83,16 @@ type
     gpois    : boolean;   -- poison carried by GRANT_DATA
   end;
 
+  Read : record
+    st       : RdSt;
+    line     : Lid;
+    stamp    : Seq;
+    age      : 0..NS;     -- writes accepted before the read
+    clears   : Win;       -- windows closed before the read
+    cred     : boolean;
+    retries  : 0..RLIM;
+  end;
+
   Bridge : record
     rec      : array [Sid] of Rec;
     issued   : 0..NS;
@@ -88,14 +100,8 @@ type
     cseq     : Seq;       -- youngest strict write retired
     crdret   : Cnt;
 
-    -- read, fields undefined outside the read
-    rd       : RdSt;
-    rline    : Lid;
-    rstamp   : Seq;
-    rage     : 0..NS;     -- writes accepted before the read
-    rclears  : Win;       -- windows closed before the read
-    rcred    : boolean;
-    rretries : 0..RLIM;
+    -- reads in acceptance order, fields undefined outside a read
+    rq       : array [Rid] of Read;
 
     -- containment windows, only the latest may be open
     nwin     : 0..CLEARS+1;
@@ -146,11 +152,11 @@ var
   anyfail  : boolean;
   wapplied : array [Bid] of array [Sid] of boolean;
   wsent    : array [Bid] of array [Sid] of boolean;
-  wtime    : array [Sid] of Ver;   -- bridge 0, kept while its read is open
+  wtime    : array [Sid] of Ver;   -- bridge 0, kept while a read is open
   clearseq : array [Bid] of Seq;   -- strict sequence at the latest clear
-  rack     : array [Bid] of Seq;   -- clearseq when the read was accepted
-  rfree    : array [Bid] of boolean;   -- no window open at read acceptance
-  rhit     : array [Bid] of boolean;   -- a window opened at or below the stamp since
+  rack     : array [Bid] of array [Rid] of Seq;       -- clearseq at read acceptance
+  rfree    : array [Bid] of array [Rid] of boolean;   -- no window open at acceptance
+  rhit     : array [Bid] of array [Rid] of boolean;   -- a window opened at or below the stamp since
 
 -- ============================================================================
 -- Queues
@@ -220,6 +226,14 @@ begin
   return br[b].nwin > 0 & br[b].wopen;
 end;
 
+function Closed(b : Bid) : 0..CLEARS+1;
+begin
+  if LatestOpen(b) then
+    return br[b].nwin - 1;
+  endif;
+  return br[b].nwin;
+end;
+
 function InWindow(b : Bid; q : Seq) : boolean;
 begin
   return exists w : Win do
@@ -234,12 +248,33 @@ begin
 end;
 
 -- Window w is closed by clear w+1, so the read was accepted no later than
--- that clear exactly when fewer than w+1 windows had closed.
-function ReadContained(b : Bid) : boolean;
+-- that clear exactly when fewer than w+1 windows had closed. The gate keeps
+-- the open window and the two latest closed ones only.
+function ReadContained(b : Bid; k : Rid) : boolean;
 begin
   return exists w : Win do
-    w < br[b].nwin & br[b].wfirst[w] <= br[b].rstamp & br[b].rclears <= w
+    w < br[b].nwin & w + 2 >= Closed(b)
+    & br[b].wfirst[w] <= br[b].rq[k].stamp & br[b].rq[k].clears <= w
   endexists;
+end;
+
+-- reads leave the AR queue in acceptance order
+function GateHead(b : Bid; k : Rid) : boolean;
+begin
+  return forall j : Rid do j < k -> br[b].rq[j].st != D_GATE endforall;
+end;
+
+-- a read accepted before the previous closing clear still waits
+function HoldAR(b : Bid) : boolean;
+begin
+  return exists k : Rid do
+    br[b].rq[k].st = D_GATE & br[b].rq[k].clears + 2 <= Closed(b)
+  endexists;
+end;
+
+function ReadsDone(b : Bid) : boolean;
+begin
+  return forall k : Rid do br[b].rq[k].st = D_DONE endforall;
 end;
 
 -- an older record of the same line has not ended
@@ -258,9 +293,11 @@ begin
     br[b].wfirst[br[b].nwin] := br[b].cseq + 1;
     br[b].nwin := br[b].nwin + 1;
     br[b].wopen := true;
-    if br[b].rd = D_GATE & br[b].cseq + 1 <= br[b].rstamp then
-      rhit[b] := true;
-    endif;
+    for k : Rid do
+      if br[b].rq[k].st = D_GATE & br[b].cseq + 1 <= br[b].rq[k].stamp then
+        rhit[b][k] := true;
+      endif;
+    endfor;
   endif;
 end;
 
@@ -275,19 +312,16 @@ begin
   undefine br[b].rec[s].part;
 end;
 
-procedure ReadDone(b : Bid);
+procedure ReadDone(b : Bid; k : Rid);
 begin
-  br[b].rd := D_DONE;
-  undefine br[b].rline;
-  undefine br[b].rstamp;
-  undefine br[b].rage;
-  undefine br[b].rclears;
-  undefine br[b].rcred;
-  undefine br[b].rretries;
-  undefine wtime;
-  undefine rack[b];
-  undefine rfree[b];
-  undefine rhit[b];
+  undefine br[b].rq[k];
+  br[b].rq[k].st := D_DONE;
+  undefine rack[b][k];
+  undefine rfree[b][k];
+  undefine rhit[b][k];
+  if ReadsDone(0) then
+    undefine wtime;
+  endif;
 end;
 
 procedure Commit(b : Bid; s : Sid);
@@ -392,10 +426,17 @@ begin
     br[b].seqctr := 0;
     br[b].cseq := 0;
     br[b].crdret := 0;
-    ReadDone(b);
-    if b = 0 & READS = 1 then
-      br[b].rd := D_NONE;
-    endif;
+    for k : Rid do
+      undefine br[b].rq[k];
+      if b = 0 & k < READS then
+        br[b].rq[k].st := D_NONE;
+      else
+        br[b].rq[k].st := D_DONE;
+      endif;
+      undefine rack[b][k];
+      undefine rfree[b][k];
+      undefine rhit[b][k];
+    endfor;
     br[b].nwin := 0;
     br[b].wopen := false;
     undefine br[b].wfirst;
@@ -431,6 +472,7 @@ begin
     undefine gnt[l].b;
     undefine gnt[l].tag;
   endfor;
+  undefine wtime;
   freeres := NRES;
   reserved := 0;
   if ERRORS + TIMEOUTS + SPURIOUS + POISON > 0 then
@@ -481,26 +523,26 @@ ruleset b : Bid; l : Lid; strict : boolean; part : boolean do
   end;
 endruleset;
 
--- line 0 or the last line
-ruleset b : Bid; l : Lid do
+-- line 0 or the last line, in slot order
+ruleset b : Bid; k : Rid; l : Lid do
   rule "accept read"
-    br[b].rd = D_NONE & (l = 0 | l = NL-1)
+    br[b].rq[k].st = D_NONE & (l = 0 | l = NL-1)
+    & (forall j : Rid do j < k -> br[b].rq[j].st != D_NONE endforall)
+    & !HoldAR(b)
   ==>
   begin
-    br[b].rd := D_GATE;
-    br[b].rline := l;
-    br[b].rstamp := br[b].seqctr;
-    br[b].rage := br[b].issued;
-    if LatestOpen(b) then
-      br[b].rclears := br[b].nwin - 1;
-    else
-      br[b].rclears := br[b].nwin;
-    endif;
-    rack[b] := clearseq[b];
-    rfree[b] := !LatestOpen(b);
-    rhit[b] := false;
-    br[b].rcred := false;
-    br[b].rretries := 0;
+    alias r : br[b].rq[k] do
+      r.st := D_GATE;
+      r.line := l;
+      r.stamp := br[b].seqctr;
+      r.age := br[b].issued;
+      r.clears := Closed(b);
+      r.cred := false;
+      r.retries := 0;
+    endalias;
+    rack[b][k] := clearseq[b];
+    rfree[b][k] := !LatestOpen(b);
+    rhit[b][k] := false;
   end;
 endruleset;
 
@@ -588,24 +630,24 @@ endruleset;
 -- Bridge: read gate
 -- ============================================================================
 
-ruleset b : Bid do
+ruleset b : Bid; k : Rid do
   rule "read gate"
-    br[b].rd = D_GATE & br[b].cseq >= br[b].rstamp
+    br[b].rq[k].st = D_GATE & GateHead(b, k) & br[b].cseq >= br[b].rq[k].stamp
   ==>
   begin
-    if ReadContained(b) then
-      assert !rfree[b] | rhit[b] "read after every clear answered by containment";
-      ReadDone(b);
+    if ReadContained(b, k) then
+      assert !rfree[b][k] | rhit[b][k] "read after every clear answered by containment";
+      ReadDone(b, k);
       anyfail := true;
     else
       -- every lost strict write at or below the stamp was cleared before the read
       for s : Sid do
-        if s < br[b].rage & br[b].rec[s].strict & br[b].rec[s].seq <= br[b].rstamp
-           & !wsent[b][s] then
-          assert br[b].rec[s].seq <= rack[b] "read stamped in an uncleared window answered OKAY";
+        if s < br[b].rq[k].age & br[b].rec[s].strict
+           & br[b].rec[s].seq <= br[b].rq[k].stamp & !wsent[b][s] then
+          assert br[b].rec[s].seq <= rack[b][k] "read stamped in an uncleared window answered OKAY";
         endif;
       endfor;
-      br[b].rd := D_SENDQ;
+      br[b].rq[k].st := D_SENDQ;
     endif;
   end;
 endruleset;
@@ -648,13 +690,16 @@ ruleset b : Bid do
     br[b].crdret := br[b].crdret - 1;
   end;
 
+endruleset;
+
+ruleset b : Bid; k : Rid do
   rule "send read"
-    br[b].rd = D_SENDQ & Room(br[b].reqr)
+    br[b].rq[k].st = D_SENDQ & Room(br[b].reqr)
   ==>
   begin
-    Push(br[b].reqr, M_READ, RTAG, br[b].rline, br[b].rcred, 0);
-    br[b].rcred := false;
-    br[b].rd := D_REQ;
+    Push(br[b].reqr, M_READ, RTAG + k, br[b].rq[k].line, br[b].rq[k].cred, 0);
+    br[b].rq[k].cred := false;
+    br[b].rq[k].st := D_REQ;
   end;
 endruleset;
 
@@ -685,14 +730,14 @@ ruleset b : Bid; s : Sid do
   end;
 endruleset;
 
-ruleset b : Bid do
+ruleset b : Bid; k : Rid do
   rule "timeout read"
-    br[b].rd = D_REQ & TIMEOUTS = 1 & faultbud > 0 & b = 0
+    br[b].rq[k].st = D_REQ & TIMEOUTS = 1 & faultbud > 0 & b = 0
   ==>
   begin
     faultbud := faultbud - 1;
     anyfail := true;
-    br[b].rd := D_ORPH;
+    br[b].rq[k].st := D_ORPH;
   end;
 endruleset;
 
@@ -705,23 +750,22 @@ procedure CreditGrant(b : Bid);
 var found : boolean;
 begin
   found := false;
-  for s : Sid do
-    if !found & br[b].rd = D_RETRIED & br[b].rage <= s then
-      found := true;
-      br[b].rd := D_SENDQ;
-      br[b].rcred := true;
-    endif;
-    if !found & br[b].rec[s].st = R_RETRIED then
-      found := true;
-      br[b].rec[s].st := R_SENDQ;
-      br[b].rec[s].credited := true;
+  for s : 0..NS do
+    for k : Rid do
+      if !found & br[b].rq[k].st = D_RETRIED & br[b].rq[k].age <= s then
+        found := true;
+        br[b].rq[k].st := D_SENDQ;
+        br[b].rq[k].cred := true;
+      endif;
+    endfor;
+    if !found & s < NS then
+      if br[b].rec[s].st = R_RETRIED then
+        found := true;
+        br[b].rec[s].st := R_SENDQ;
+        br[b].rec[s].credited := true;
+      endif;
     endif;
   endfor;
-  if !found & br[b].rd = D_RETRIED then
-    found := true;
-    br[b].rd := D_SENDQ;
-    br[b].rcred := true;
-  endif;
   if !found then
     br[b].crdret := br[b].crdret + 1;
   endif;
@@ -763,20 +807,20 @@ begin
   endalias;
 end;
 
-procedure ReadResponse(b : Bid; t : MsgT);
+procedure ReadResponse(b : Bid; k : Rid; t : MsgT);
 begin
-  if br[b].rd = D_REQ then
-    if t = M_RETRY & br[b].rretries < RLIM then
-      br[b].rretries := br[b].rretries + 1;
-      br[b].rd := D_RETRIED;
+  if br[b].rq[k].st = D_REQ then
+    if t = M_RETRY & br[b].rq[k].retries < RLIM then
+      br[b].rq[k].retries := br[b].rq[k].retries + 1;
+      br[b].rq[k].st := D_RETRIED;
     elsif t = M_RETRY | t = M_ERROR then
       anyfail := true;
-      ReadDone(b);
+      ReadDone(b, k);
     else
       error "grant for a read tag";
     endif;
-  elsif br[b].rd = D_ORPH then
-    ReadDone(b);
+  elsif br[b].rq[k].st = D_ORPH then
+    ReadDone(b, k);
   else
     error "unexpected response to a read";
   endif;
@@ -792,8 +836,8 @@ ruleset b : Bid do
     Pop(br[b].hq);
     if m.t = M_CRDGRANT then
       CreditGrant(b);
-    elsif m.tag = RTAG then
-      ReadResponse(b, m.t);
+    elsif m.tag >= RTAG then
+      ReadResponse(b, m.tag - RTAG, m.t);
     else
       WriteResponse(b, m.tag, m.t, m.ver, m.poison);
     endif;
@@ -855,14 +899,17 @@ ruleset b : Bid do
     br[b].dati.n > 0
   ==>
   var v : Ver;
+  var k : Rid;
   begin
     v := br[b].dati.m[0].ver;
+    k := br[b].dati.m[0].tag - RTAG;
     Pop(br[b].dati);
-    if br[b].rd = D_REQ then
+    alias r : br[b].rq[k] do
+    if r.st = D_REQ then
       -- read freshness against every earlier strict write
       for s : Sid do
-        if s < br[b].rage & br[b].rec[s].strict & br[b].rec[s].line = br[b].rline
-           & br[b].rec[s].seq <= br[b].rstamp then
+        if s < r.age & br[b].rec[s].strict & br[b].rec[s].line = r.line
+           & br[b].rec[s].seq <= r.stamp then
           if wapplied[b][s] then
             assert v >= wtime[s] "read older than an earlier strict write";
           elsif !anyfail then
@@ -870,12 +917,13 @@ ruleset b : Bid do
           endif;
         endif;
       endfor;
-      ReadDone(b);
-    elsif br[b].rd = D_ORPH then
-      ReadDone(b);
+      ReadDone(b, k);
+    elsif r.st = D_ORPH then
+      ReadDone(b, k);
     else
       error "unexpected READ_DATA";
     endif;
+    endalias;
   end;
 endruleset;
 
@@ -974,7 +1022,7 @@ ruleset b : Bid do
       mem[m.line] := pver[m.line];
       pst[m.line] := P_S;
     endif;
-    Push(br[b].dati, M_RDATA, RTAG, m.line, false, mem[m.line]);
+    Push(br[b].dati, M_RDATA, m.tag, m.line, false, mem[m.line]);
   end;
 
   rule "home retry read"
@@ -987,7 +1035,7 @@ ruleset b : Bid do
     m := br[b].reqr.m[0];
     Pop(br[b].reqr);
     owed[b] := owed[b] + 1;
-    Push(br[b].hq, M_RETRY, RTAG, m.line, false, 0);
+    Push(br[b].hq, M_RETRY, m.tag, m.line, false, 0);
   end;
 
   -- Under RDSHORT a read takes a grant resource for its data, so a read
@@ -1001,7 +1049,7 @@ ruleset b : Bid do
     m := br[b].reqr.m[0];
     Pop(br[b].reqr);
     owed[b] := owed[b] + 1;
-    Push(br[b].hq, M_RETRY, RTAG, m.line, false, 0);
+    Push(br[b].hq, M_RETRY, m.tag, m.line, false, 0);
   end;
 
   rule "home credit grant"
@@ -1073,7 +1121,7 @@ begin
   latest[m.line] := latest[m.line] + 1;
   mem[m.line] := latest[m.line];
   wapplied[b][s] := true;
-  if b = 0 & br[0].rd != D_DONE then
+  if b = 0 & !ReadsDone(0) then
     wtime[s] := latest[m.line];
   endif;
   EndGrant(m.line);
@@ -1172,7 +1220,7 @@ function Drained() : boolean;
 begin
   return forall b : Bid do
       (br[b].issued = NS | (b = 1 & br[b].issued = NW1))
-    & br[b].rd = D_DONE & br[b].crdret = 0
+    & ReadsDone(b) & br[b].crdret = 0
     & (forall s : Sid do s < br[b].issued -> br[b].rec[s].st = R_ENDED endforall)
     & br[b].reqw.n = 0 & br[b].reqr.n = 0 & br[b].rsps.n = 0
     & br[b].dato.n = 0 & br[b].hq.n = 0 & br[b].rspc.n = 0 & br[b].dati.n = 0
@@ -1212,6 +1260,13 @@ invariant "exactly-once commit without errors"
        s < br[b].issued -> wapplied[b][s]
      endforall endforall;
 
+-- The spec's argument that the AR hold ends without any later write
+invariant "AR hold waits on no later write"
+  forall b : Bid do forall k : Rid do
+    (br[b].rq[k].st = D_GATE & br[b].rq[k].clears + 2 <= Closed(b))
+    -> (ReadContained(b, k) | br[b].cseq >= br[b].rq[k].stamp)
+  endforall endforall;
+
 -- With PROGRESS at 0 only rumur's deadlock check remains
 liveness "always drains"
   PROGRESS = 0 | Drained();
@@ -1232,7 +1287,7 @@ cover "read meets a modified phantom copy and a live strict write"
 
 cover "read and write retried together"
   RDSHORT = 0
-  | (br[0].rd = D_RETRIED
+  | (br[0].rq[0].st = D_RETRIED
      & exists b : Bid do exists s : Sid do br[b].rec[s].st = R_RETRIED endexists endexists);
 
 cover "credited read at the home"
@@ -1257,16 +1312,38 @@ cover "merged grant cancelled"
 
 cover "read judged by a closed window after a second window opened"
   READS = 0 | CLEARS = 0 | FAULTS < 2
-  | (br[0].rd = D_GATE & br[0].cseq >= br[0].rstamp & br[0].nwin = 2
-     & br[0].rclears = 0 & br[0].wfirst[0] <= br[0].rstamp
-     & br[0].wfirst[1] > br[0].rstamp);
+  | (br[0].rq[0].st = D_GATE & br[0].cseq >= br[0].rq[0].stamp & br[0].nwin = 2
+     & br[0].rq[0].clears = 0 & br[0].wfirst[0] <= br[0].rq[0].stamp
+     & br[0].wfirst[1] > br[0].rq[0].stamp);
 
 cover "read waits across two clears"
   READS = 0 | CLEARS < 2
-  | (br[0].rd = D_GATE & br[0].nwin = 2 & !br[0].wopen & br[0].rclears = 0);
+  | (br[0].rq[0].st = D_GATE & br[0].nwin = 2 & !br[0].wopen & br[0].rq[0].clears = 0);
 
 cover "read accepted after a clear proceeds"
-  READS = 0 | CLEARS = 0 | (br[0].rd = D_SENDQ & br[0].rclears > 0);
+  READS = 0 | CLEARS = 0
+  | exists k : Rid do br[0].rq[k].st = D_SENDQ & br[0].rq[k].clears > 0 endexists;
+
+cover "AR held after a second clear"
+  READS < 2 | CLEARS < 2 | (HoldAR(0) & br[0].rq[1].st = D_NONE);
+
+cover "reads of two clear periods wait after two clears"
+  READS < 2 | CLEARS < 2
+  | (br[0].rq[0].st = D_GATE & br[0].rq[1].st = D_GATE & Closed(0) = 2
+     & br[0].rq[0].clears = 0 & br[0].rq[1].clears = 1);
+
+cover "second read answered by containment after the first proceeds"
+  READS < 2 | CLEARS = 0
+  | (br[0].rq[0].st = D_REQ & br[0].rq[1].st = D_GATE
+     & br[0].cseq >= br[0].rq[1].stamp & ReadContained(0, 1));
+
+cover "read waits behind a failed partial line"
+  READS = 0 | PARTIAL = 0 | ERRORS + TIMEOUTS = 0
+  | (br[0].rq[0].st = D_GATE
+     & exists s : Sid do
+         br[0].rec[s].live & br[0].rec[s].failed & br[0].rec[s].part
+         & s < br[0].rq[0].age
+       endexists);
 
 cover "line in a closed window fails on its own"
   CLEARS = 0 | FAULTS < 2
