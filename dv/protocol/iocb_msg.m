@@ -18,6 +18,7 @@ const
   -- events of a run, set per configuration by run_models.sh
   PHANTOM  : 1;   -- phantom agent on line 0
   READS    : 1;   -- reads by bridge 0, at most NRD
+  RDLAST   : 1;   -- reads may also go to the last line
   RELAXED  : 1;   -- second write of bridge 0 may be relaxed
   PARTIAL  : 1;   -- second write of bridge 0 may be partial
   ERRORS   : 0;   -- ERROR on a write request
@@ -526,7 +527,7 @@ endruleset;
 -- line 0 or the last line, in slot order
 ruleset b : Bid; k : Rid; l : Lid do
   rule "accept read"
-    br[b].rq[k].st = D_NONE & (l = 0 | l = NL-1)
+    br[b].rq[k].st = D_NONE & (l = 0 | (RDLAST = 1 & l = NL-1))
     & (forall j : Rid do j < k -> br[b].rq[j].st != D_NONE endforall)
     & !HoldAR(b)
   ==>
@@ -1341,8 +1342,8 @@ cover "read waits behind a failed partial line"
   READS = 0 | PARTIAL = 0 | ERRORS + TIMEOUTS = 0
   | (br[0].rq[0].st = D_GATE
      & exists s : Sid do
-         br[0].rec[s].live & br[0].rec[s].failed & br[0].rec[s].part
-         & s < br[0].rq[0].age
+         br[0].rec[s].live & br[0].rec[s].failed & br[0].rec[s].st != R_ENDED
+         & br[0].rec[s].part & s < br[0].rq[0].age
        endexists);
 
 cover "line in a closed window fails on its own"
