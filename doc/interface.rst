@@ -927,8 +927,10 @@ and DAT.O are separate queues with no order between them. SNP and RSP.A (with
 ``GRANT_DATA``) from the home to one bridge share one ordered queue, which is
 the order that rule 3 needs. A message that its receiver does not expect in
 its current state is an error. The home follows section 3.6, and a phantom
-agent can read or write a line through it. The bridge keeps every containment
-window since reset and judges a read at the gate by the rule of section 8.3.
+agent can read or write a line through it. Reads leave the AR queue of a
+bridge in acceptance order, and each read has its own tracker tag. The gate
+keeps the open window and the two latest closed windows, judges a read by the
+rule of section 8.3, and holds AR acceptance as section 8.3 requires.
 
 The model checks the properties below in every reachable state. It also
 checks that no state other than the drained state is without a next step, and
@@ -949,16 +951,19 @@ deadlock and livelock.
   of a clear taken before the read was accepted.
 * A read accepted while no window is open is answered by containment only
   when a window opens later at or below its stamp.
+* While AR acceptance is held after a clear, every read that the hold waits
+  for is answered by containment or has its stamp at or below the committed
+  strict sequence, so the hold ends without any later write.
 * Without any error every write commits exactly once, and every record,
   credit grant and home resource is returned.
 
-The two read checks use their own record of clears and window openings, not
-the window table that the gate uses. Each configuration also has cover
+The two containment checks of a read use their own record of clears and
+window openings, not the window table that the gate uses. Each configuration also has cover
 points for its events, and a run in which an enabled event is never reached
 fails.
 
 One configuration with every event ran past five minutes, so the model is
-checked in the seven configurations below. Each configuration enables a
+checked in the nine configurations below. Each configuration enables a
 subset of the events at the smallest size at which its requests collide.
 The first write of bridge 0 goes to line 0 and that of bridge 1 to line 0 or
 1. Later writes may go to any line.
@@ -973,6 +978,8 @@ msg_contain  2     4         2 and 1 1     two ``ERROR`` messages, two containme
 msg_phread   2     4         2 and 1 2     one read of bridge 0 while a phantom holds line 0 modified and strict writes of bridge 0 are in flight, relaxed or partial second write of bridge 0
 msg_rdshort  3     2         2 and 1 1     one read that needs a grant resource, retries of reads and writes for lack of a resource, credit grants in acceptance order, home reclaim, retry limit
 msg_partfail 2     4         2 and 1 1     partial second write of bridge 0 merged over ``GRANT_DATA``, one ``ERROR``, timeout or poisoned home copy, late responses, containment and one clear
+msg_tworead  2     4         2 and 1 1     two reads of bridge 0 from line 0 in one AR queue, strict writes, two ``ERROR`` messages, two containment windows and two clears, the AR hold after the second clear
+msg_rdpart   2     4         2 and 1 1     one read of bridge 0, partial second write of bridge 0 merged over ``GRANT_DATA``, one ``ERROR`` or timeout, late responses, containment and one clear
 ============ ===== ========= ======= ===== ==================================================================================================================================================
 
 The columns give the lines, the home grant resources, the writes of bridge 0
@@ -982,21 +989,24 @@ retries for lack of a resource. In msg_rdshort a read takes a grant resource
 for its data, so the home answers a ``READ`` that is not credited with
 ``RETRY`` while no resource is free or a credit grant is owed, as it does a
 write request. In msg_partfail the home copy of a line may turn poisoned once,
-while no grant of the line is live. The properties apply as listed below.
+while no grant of the line is live. In msg_tworead the second read is accepted
+only after the first, and it can wait at the gate behind the first across
+both clears. The properties apply as listed below.
 
-================================== ========= ========== ========== =========== ========== =========== ============
-Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail
-================================== ========= ========== ========== =========== ========== =========== ============
-one live grant per line            checked   checked    checked    checked     checked    checked     checked
-strict order at the home           checked   checked    checked    checked     checked    checked     checked
-read freshness                     no read   no read    checked    checked     checked    checked     no read
-no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom
-merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked
-poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked
-read containment, both checks      no read   no read    checked    checked     no window  checked     no read
-exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked
-deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked
-================================== ========= ========== ========== =========== ========== =========== ============
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
+Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail msg_tworead msg_rdpart
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
+one live grant per line            checked   checked    checked    checked     checked    checked     checked      checked     checked
+strict order at the home           checked   checked    checked    checked     checked    checked     checked      checked     checked
+read freshness                     no read   no read    checked    checked     checked    checked     no read      checked     checked
+no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom   no phantom  no phantom
+merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked      no merge    checked
+poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked      no poison   no poison
+read containment, both checks      no read   no read    checked    checked     no window  checked     no read      checked     checked
+AR hold waits on no later write    no read   no read    one clear  checked     no clear   no clear    no read      checked     one clear
+exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked      checked     checked
+deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked      checked     checked
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
 
 12.2 Decisions made for the models
 ----------------------------------
@@ -1024,6 +1034,14 @@ specification.
   tag can name the line's snoop.
 * A request from a bridge never tells the home that the bridge's snooped grant
   has ended. Only the ``SNP_RSP``, ``COMMIT`` or ``CANCEL`` does.
+* The AR hold is a condition on the state. AR acceptance is held while a read
+  accepted before the previous clear that closed a window still waits at the
+  gate. The one-cycle hold after every clear that closes a window is left
+  out, because the model has no cycles and a read accepted one step later
+  reaches the same states.
+* A read is counted as accepted after a clear when the clear was taken first.
+  The model takes one event per step, so the same-cycle cases of section 8.3
+  are left to the tests.
 
 12.3 Pipeline model
 -------------------
@@ -1084,18 +1102,31 @@ minutes. The time of msg_fault is close to the limit at that load. An earlier
 revision of the model, with one window, checked 885,858 states of msg_fault in
 57 s on a less loaded machine.
 
+A second read multiplies the state count again. In trial runs built as the
+script builds them, two reads from either line did not finish within five
+minutes, with or without a relaxed second write. With both reads on line 0
+and a relaxed second write the run finished, but with far more states than
+msg_tworead and too little margin under the load of the runs above, so
+msg_tworead keeps every write strict. A relaxed line that fails above the
+stamp of a waiting read is checked with one read in msg_contain. The read
+with a faulted partial write was stopped while a poisoned home copy was a
+third fault kind, because its check that the drained state stays reachable
+was on course to run well past five minutes, so msg_rdpart leaves poison to
+msg_partfail.
+
 Every configuration leaves out the items below.
 
 * Every write is one line of its own AXI transaction, so B slots, bursts and
   zero-mask lines are absent.
 * Each bridge makes at most two writes. Only the second write of bridge 0 may
   be relaxed or partial.
-* Only bridge 0 reads, once, from line 0 or the last line. With one read, the
-  AR hold after a clear and the two closed windows that the gate keeps for
-  waiting reads are not modeled. The gate judges the read by every window,
-  and only once the read is ordered. A read that containment would answer
-  earlier gets the same answer then, because a window never stops
-  containing a read that it contains.
+* Only bridge 0 reads, once from line 0 or the last line, except in
+  msg_tworead, where it reads twice from line 0. The gate judges a read only
+  once it is ordered. A read that containment would answer earlier gets the same answer
+  then, because a window never stops containing a read that it contains.
+* At most two windows open in a run, so the gate never drops a closed window
+  that a waiting read needs, and no clear closes a window while the AR hold
+  is already on.
 * The phantom agent acts once, on line 0, and never evicts on its own. A grant
   or read at the home writes back or invalidates its copy instead.
 * Each lane other than DAT.O in msg_snoop and msg_phread holds one message,
@@ -1103,7 +1134,8 @@ Every configuration leaves out the items below.
 * The retry limit is one, and ``COMP`` with error and poisoned ``READ_DATA``
   are absent. Poison reaches the home copy only while the line has no live
   grant, because a merged ``COMMIT`` rewrites every byte.
-* At most one fault and one clear occur per run, except in msg_contain.
+* At most one fault and one clear occur per run, except in msg_contain and
+  msg_tworead.
 
 Each configuration also leaves out the items below, and another configuration
 checks them.
@@ -1118,10 +1150,14 @@ msg_contain  phantom agent, partial writes, timeouts and late responses, ``RETRY
 msg_phread   retries and credit grants, faults and containment, a second write of bridge 1
 msg_rdshort  phantom agent, relaxed and partial writes, faults other than the retry limit, containment clear, a second write of bridge 1
 msg_partfail phantom agent, reads, resource shortage and reclaim, ``RETRY`` with a resource free, a second write of bridge 1
+msg_tworead  phantom agent, relaxed and partial writes, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage, a second write of bridge 1
+msg_rdpart   phantom agent, a poisoned home copy, resource shortage and reclaim, ``RETRY`` with a resource free, a second write of bridge 1, a second read
 ============ ================================================================================================================================
 
-No configuration checks a read together with a partial write and a fault, a
-phantom agent together with any fault, or two reads.
+No configuration checks a phantom agent together with any fault, two reads
+together with a relaxed or partial write, or a third containment window. A
+third window is needed before the gate drops a closed window and before a
+clear can close a window while the AR hold is on.
 
 12.5 Review faults in the models
 --------------------------------
