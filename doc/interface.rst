@@ -958,9 +958,9 @@ deadlock and livelock.
   credit grant and home resource is returned.
 
 The two containment checks of a read use their own record of clears and
-window openings, not the window table that the gate uses. Each configuration also has cover
-points for its events, and a run in which an enabled event is never reached
-fails.
+window openings, not the window table that the gate uses. Each configuration
+also has cover points for its events, and a run in which an enabled event is
+never reached fails.
 
 One configuration with every event ran past five minutes, so the model is
 checked in the nine configurations below. Each configuration enables a
@@ -1037,11 +1037,11 @@ specification.
 * The AR hold is a condition on the state. AR acceptance is held while a read
   accepted before the previous clear that closed a window still waits at the
   gate. The one-cycle hold after every clear that closes a window is left
-  out, because the model has no cycles and a read accepted one step later
-  reaches the same states.
-* A read is counted as accepted after a clear when the clear was taken first.
-  The model takes one event per step, so the same-cycle cases of section 8.3
-  are left to the tests.
+  out, because the model has no clock and explores every later acceptance of
+  a read anyway.
+* A read and a clear never take effect in one step. The case of section 8.3
+  in which a read accepted in the cycle of a clear counts as accepted no
+  later than that clear is not checked by the model.
 
 12.3 Pipeline model
 -------------------
@@ -1122,8 +1122,9 @@ Every configuration leaves out the items below.
   be relaxed or partial.
 * Only bridge 0 reads, once from line 0 or the last line, except in
   msg_tworead, where it reads twice from line 0. The gate judges a read only
-  once it is ordered. A read that containment would answer earlier gets the same answer
-  then, because a window never stops containing a read that it contains.
+  once it is ordered. A read that containment would answer earlier gets the
+  same answer then, because a window never stops containing a read that it
+  contains.
 * At most two windows open in a run, so the gate never drops a closed window
   that a waiting read needs, and no clear closes a window while the AR hold
   is already on.
