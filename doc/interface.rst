@@ -1065,27 +1065,31 @@ are left to the message model.
 The models are run by ``make model`` through the script beside them. Each run
 uses two threads and is stopped at five minutes, and a stopped run fails. The
 verifier is built with deadlock detection and without symmetry reduction. The
-figures below were measured by ``make model`` on a shared machine whose load
-average was about 20 on eight cores, and the time is that of the check alone,
-without building the verifier.
+figures below were measured in one run of ``make model`` on a shared machine
+whose load average was between 6 and 10 on eight cores, and the time is that
+of the check alone, without building the verifier. Building the ten verifiers
+took most of the 30 minutes of the whole run.
 
 ============ ========= =========== ===== ======
 Run          States    Rules fired Time  Result
 ============ ========= =========== ===== ======
-msg_snoop    130,007   447,226     20 s  pass
-msg_retry    1,343,434 5,536,040   124 s pass
-msg_fault    917,584   3,231,144   293 s pass
-msg_contain  458,662   1,750,919   70 s  pass
-msg_phread   500,527   1,802,876   88 s  pass
-msg_rdshort  177,958   669,629     92 s  pass
-msg_partfail 39,623    119,323     9 s   pass
-pipe         42,352    157,912     13 s  pass
+msg_snoop    130,007   447,226     10 s  pass
+msg_retry    1,343,434 5,536,040   142 s pass
+msg_fault    917,584   3,231,144   76 s  pass
+msg_contain  458,662   1,750,919   36 s  pass
+msg_phread   500,527   1,802,876   42 s  pass
+msg_rdshort  177,958   669,629     17 s  pass
+msg_partfail 39,623    119,323     2 s   pass
+msg_tworead  859,444   3,591,027   69 s  pass
+msg_rdpart   835,416   3,130,080   64 s  pass
+pipe         42,352    157,912     3 s   pass
 ============ ========= =========== ===== ======
 
-The figures of msg_retry come from a later run of ``make model``, when the
-load average had fallen to about 10. Its two runs at a load of about 20
-explored the same states in 197 s and 241 s and were stopped at five minutes
-while they proved that the drained state stays reachable.
+The time of a run grows with the load. Earlier runs of ``make model`` at a
+load average of about 20 found the same states for the first seven
+configurations and the pipeline. There msg_fault took 293 s, and two runs of
+msg_retry were stopped at five minutes while they proved that the drained
+state stays reachable, after exploring its states in 197 s and 241 s.
 
 A snoop configuration that also held the read explored about 3.9 million
 states in 147 s, and its check that the drained state stays reachable then
@@ -1098,16 +1102,15 @@ clear, and the second fault and clear are checked in msg_contain with
 configuration with two faults of every kind and two clears explored about
 2.9 million states in 254 s, and one with ``ERROR`` and timeouts as the two
 faults explored about 1.65 million states in 229 s. Both were stopped at five
-minutes. The time of msg_fault is close to the limit at that load. An earlier
-revision of the model, with one window, checked 885,858 states of msg_fault in
-57 s on a less loaded machine.
+minutes. An earlier revision of the model, with one window, checked 885,858
+states of msg_fault in 57 s on a less loaded machine.
 
 A second read multiplies the state count again. In trial runs built as the
 script builds them, two reads from either line did not finish within five
 minutes, with or without a relaxed second write. With both reads on line 0
 and a relaxed second write the run finished, but with far more states than
-msg_tworead and too little margin under the load of the runs above, so
-msg_tworead keeps every write strict. A relaxed line that fails above the
+msg_tworead, which would bring it near the limit at the load of about 20 seen
+in earlier runs, so msg_tworead keeps every write strict. A relaxed line that fails above the
 stamp of a waiting read is checked with one read in msg_contain. The read
 with a faulted partial write was stopped while a poisoned home copy was a
 third fault kind, because its check that the drained state stays reachable

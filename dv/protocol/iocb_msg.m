@@ -1261,7 +1261,7 @@ invariant "exactly-once commit without errors"
        s < br[b].issued -> wapplied[b][s]
      endforall endforall;
 
--- The spec's argument that the AR hold ends without any later write
+-- AR hold needs no later write
 invariant "AR hold waits on no later write"
   forall b : Bid do forall k : Rid do
     (br[b].rq[k].st = D_GATE & br[b].rq[k].clears + 2 <= Closed(b))
