@@ -1182,6 +1182,7 @@ second review case 17, a grant invalidates every other copy               msg_sn
 second review case 17, commits become visible in DAT.O order              msg_snoop   strict order at the home                          14    test_two_commits_queued_on_dato
 second review case 19, a retried line failed by containment ends          msg_retry   deadlock                                          29    test_contained_retry_ends_record
 section 8.3, a read is judged by every containment window since reset     msg_contain read stamped in an uncleared window answered OKAY 13    test_read_held_past_clear_relaxed_fail
+section 8.3, the gate keeps the first numbers of two closed windows       msg_tworead read stamped in an uncleared window answered OKAY 14    test_read_waits_across_two_clears
 ========================================================================= =========== ================================================= ===== ======================================
 
 Removing the hold of finding 4 leaves the home to do something else with the
@@ -1195,7 +1196,12 @@ has retired. The copy for section 8.3 keeps only the latest window and judges
 a closed window by a 1-bit epoch, as the earlier rule did. Once a relaxed
 line's failure has opened a second window above the read's stamp, the copy
 answers the read from the fabric, although the strict write at its stamp was
-lost and the read was accepted before the clear.
+lost and the read was accepted before the clear. The copy for the two closed
+windows keeps only the latest closed window. A read stamped in the first
+window waits at the gate while a strict write of another line fails and its
+window is cleared. The copy then judges the read by the second window alone
+and answers it from the fabric, although the strict write at its stamp was
+lost.
 
 13. Test Plan
 =============
