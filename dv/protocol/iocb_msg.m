@@ -906,24 +906,24 @@ ruleset b : Bid do
     k := br[b].dati.m[0].tag - RTAG;
     Pop(br[b].dati);
     alias r : br[b].rq[k] do
-    if r.st = D_REQ then
-      -- read freshness against every earlier strict write
-      for s : Sid do
-        if s < r.age & br[b].rec[s].strict & br[b].rec[s].line = r.line
-           & br[b].rec[s].seq <= r.stamp then
-          if wapplied[b][s] then
-            assert v >= wtime[s] "read older than an earlier strict write";
-          elsif !anyfail then
-            error "read passed an uncommitted strict write";
+      if r.st = D_REQ then
+        -- read freshness against every earlier strict write
+        for s : Sid do
+          if s < r.age & br[b].rec[s].strict & br[b].rec[s].line = r.line
+             & br[b].rec[s].seq <= r.stamp then
+            if wapplied[b][s] then
+              assert v >= wtime[s] "read older than an earlier strict write";
+            elsif !anyfail then
+              error "read passed an uncommitted strict write";
+            endif;
           endif;
-        endif;
-      endfor;
-      ReadDone(b, k);
-    elsif r.st = D_ORPH then
-      ReadDone(b, k);
-    else
-      error "unexpected READ_DATA";
-    endif;
+        endfor;
+        ReadDone(b, k);
+      elsif r.st = D_ORPH then
+        ReadDone(b, k);
+      else
+        error "unexpected READ_DATA";
+      endif;
     endalias;
   end;
 endruleset;
