@@ -1130,7 +1130,8 @@ Every configuration leaves out the items below.
   contains.
 * At most two windows open in a run, so the gate never drops a closed window
   that a waiting read needs, and no clear closes a window while the AR hold
-  is already on.
+  is already on. The model shows that the hold ends and what it waits for,
+  but not that it is needed.
 * The phantom agent acts once, on line 0, and never evicts on its own. A grant
   or read at the home writes back or invalidates its copy instead.
 * Each lane other than DAT.O in msg_snoop and msg_phread holds one message,
