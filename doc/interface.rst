@@ -1102,8 +1102,10 @@ and DAT.O are separate queues with no order between them. SNP and RSP.A (with
 ``GRANT_DATA``) from the home to one bridge share one ordered queue, which is
 the order that rule 3 needs. A message that its receiver does not expect in
 its current state is an error. The home follows section 3.6, and a phantom
-agent can read or write a line through it. The bridge keeps every containment
-window since reset and judges a read at the gate by the rule of section 8.3.
+agent can read or write a line through it. Reads leave the AR queue of a
+bridge in acceptance order, and each read has its own tracker tag. The gate
+keeps the open window and the two latest closed windows, judges a read by the
+rule of section 8.3, and holds AR acceptance as section 8.3 requires.
 
 The model checks the properties below in every reachable state. It also
 checks that no state other than the drained state is without a next step, and
@@ -1124,16 +1126,19 @@ deadlock and livelock.
   of a clear taken before the read was accepted.
 * A read accepted while no window is open is answered by containment only
   when a window opens later at or below its stamp.
+* While AR acceptance is held after a clear, every read that the hold waits
+  for is answered by containment or has its stamp at or below the committed
+  strict sequence, so the hold ends without any later write.
 * Without any error every write commits exactly once, and every record,
   credit grant and home resource is returned.
 
-The two read checks use their own record of clears and window openings, not
-the window table that the gate uses. Each configuration also has cover
-points for its events, and a run in which an enabled event is never reached
-fails.
+The two containment checks of a read use their own record of clears and
+window openings, not the window table that the gate uses. Each configuration
+also has cover points for its events, and a run in which an enabled event is
+never reached fails.
 
 One configuration with every event ran past five minutes, so the model is
-checked in the seven configurations below. Each configuration enables a
+checked in the nine configurations below. Each configuration enables a
 subset of the events at the smallest size at which its requests collide.
 The first write of bridge 0 goes to line 0 and that of bridge 1 to line 0 or
 1. Later writes may go to any line.
@@ -1148,6 +1153,8 @@ msg_contain  2     4         2 and 1 1     two ``ERROR`` messages, two containme
 msg_phread   2     4         2 and 1 2     one read of bridge 0 while a phantom holds line 0 modified and strict writes of bridge 0 are in flight, relaxed or partial second write of bridge 0
 msg_rdshort  3     2         2 and 1 1     one read that needs a grant resource, retries of reads and writes for lack of a resource, credit grants in acceptance order, home reclaim, retry limit
 msg_partfail 2     4         2 and 1 1     partial second write of bridge 0 merged over ``GRANT_DATA``, one ``ERROR``, timeout or poisoned home copy, late responses, containment and one clear
+msg_tworead  2     4         2 and 1 1     two reads of bridge 0 from line 0 in one AR queue, strict writes, two ``ERROR`` messages, two containment windows and two clears, the AR hold after the second clear
+msg_rdpart   2     4         2 and 1 1     one read of bridge 0, partial second write of bridge 0 merged over ``GRANT_DATA``, one ``ERROR`` or timeout, late responses, containment and one clear
 ============ ===== ========= ======= ===== ==================================================================================================================================================
 
 The columns give the lines, the home grant resources, the writes of bridge 0
@@ -1157,21 +1164,24 @@ retries for lack of a resource. In msg_rdshort a read takes a grant resource
 for its data, so the home answers a ``READ`` that is not credited with
 ``RETRY`` while no resource is free or a credit grant is owed, as it does a
 write request. In msg_partfail the home copy of a line may turn poisoned once,
-while no grant of the line is live. The properties apply as listed below.
+while no grant of the line is live. In msg_tworead the second read is accepted
+only after the first, and it can wait at the gate behind the first across
+both clears. The properties apply as listed below.
 
-================================== ========= ========== ========== =========== ========== =========== ============
-Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail
-================================== ========= ========== ========== =========== ========== =========== ============
-one live grant per line            checked   checked    checked    checked     checked    checked     checked
-strict order at the home           checked   checked    checked    checked     checked    checked     checked
-read freshness                     no read   no read    checked    checked     checked    checked     no read
-no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom
-merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked
-poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked
-read containment, both checks      no read   no read    checked    checked     no window  checked     no read
-exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked
-deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked
-================================== ========= ========== ========== =========== ========== =========== ============
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
+Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail msg_tworead msg_rdpart
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
+one live grant per line            checked   checked    checked    checked     checked    checked     checked      checked     checked
+strict order at the home           checked   checked    checked    checked     checked    checked     checked      checked     checked
+read freshness                     no read   no read    checked    checked     checked    checked     no read      checked     checked
+no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom   no phantom  no phantom
+merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked      no merge    checked
+poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked      no poison   no poison
+read containment, both checks      no read   no read    checked    checked     no window  checked     no read      checked     checked
+AR hold waits on no later write    no read   no read    one clear  checked     no clear   no clear    no read      checked     one clear
+exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked      checked     checked
+deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked      checked     checked
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
 
 12.2 Decisions made for the models
 ----------------------------------
@@ -1199,6 +1209,14 @@ specification.
   tag can name the line's snoop.
 * A request from a bridge never tells the home that the bridge's snooped grant
   has ended. Only the ``SNP_RSP``, ``COMMIT`` or ``CANCEL`` does.
+* The AR hold is a condition on the state. AR acceptance is held while a read
+  accepted before the previous clear that closed a window still waits at the
+  gate. The one-cycle hold after every clear that closes a window is left
+  out, because the model has no clock and explores every later acceptance of
+  a read anyway.
+* A read and a clear never take effect in one step. The case of section 8.3
+  in which a read accepted in the cycle of a clear counts as accepted no
+  later than that clear is not checked by the model.
 
 12.3 Pipeline model
 -------------------
@@ -1222,27 +1240,31 @@ are left to the message model.
 The models are run by ``make model`` through the script beside them. Each run
 uses two threads and is stopped at five minutes, and a stopped run fails. The
 verifier is built with deadlock detection and without symmetry reduction. The
-figures below were measured by ``make model`` on a shared machine whose load
-average was about 20 on eight cores, and the time is that of the check alone,
-without building the verifier.
+figures below were measured in one run of ``make model`` on a shared machine
+whose load average was between 6 and 10 on eight cores, and the time is that
+of the check alone, without building the verifier. Building the ten verifiers
+took most of the 30 minutes of the whole run.
 
 ============ ========= =========== ===== ======
 Run          States    Rules fired Time  Result
 ============ ========= =========== ===== ======
-msg_snoop    130,007   447,226     20 s  pass
-msg_retry    1,343,434 5,536,040   124 s pass
-msg_fault    917,584   3,231,144   293 s pass
-msg_contain  458,662   1,750,919   70 s  pass
-msg_phread   500,527   1,802,876   88 s  pass
-msg_rdshort  177,958   669,629     92 s  pass
-msg_partfail 39,623    119,323     9 s   pass
-pipe         42,352    157,912     13 s  pass
+msg_snoop    130,007   447,226     10 s  pass
+msg_retry    1,343,434 5,536,040   142 s pass
+msg_fault    917,584   3,231,144   76 s  pass
+msg_contain  458,662   1,750,919   36 s  pass
+msg_phread   500,527   1,802,876   42 s  pass
+msg_rdshort  177,958   669,629     17 s  pass
+msg_partfail 39,623    119,323     2 s   pass
+msg_tworead  859,444   3,591,027   69 s  pass
+msg_rdpart   835,416   3,130,080   64 s  pass
+pipe         42,352    157,912     3 s   pass
 ============ ========= =========== ===== ======
 
-The figures of msg_retry come from a later run of ``make model``, when the
-load average had fallen to about 10. Its two runs at a load of about 20
-explored the same states in 197 s and 241 s and were stopped at five minutes
-while they proved that the drained state stays reachable.
+The time of a run grows with the load. Earlier runs of ``make model`` at a
+load average of about 20 found the same states for the first seven
+configurations and the pipeline. There msg_fault took 293 s, and two runs of
+msg_retry were stopped at five minutes while they proved that the drained
+state stays reachable, after exploring its states in 197 s and 241 s.
 
 A snoop configuration that also held the read explored about 3.9 million
 states in 147 s, and its check that the drained state stays reachable then
@@ -1255,9 +1277,20 @@ clear, and the second fault and clear are checked in msg_contain with
 configuration with two faults of every kind and two clears explored about
 2.9 million states in 254 s, and one with ``ERROR`` and timeouts as the two
 faults explored about 1.65 million states in 229 s. Both were stopped at five
-minutes. The time of msg_fault is close to the limit at that load. An earlier
-revision of the model, with one window, checked 885,858 states of msg_fault in
-57 s on a less loaded machine.
+minutes. An earlier revision of the model, with one window, checked 885,858
+states of msg_fault in 57 s on a less loaded machine.
+
+A second read multiplies the state count again. In trial runs built as the
+script builds them, two reads from either line did not finish within five
+minutes, with or without a relaxed second write. With both reads on line 0
+and a relaxed second write the run finished, but with far more states than
+msg_tworead, which would bring it near the limit at the load of about 20 seen
+in earlier runs, so msg_tworead keeps every write strict. A relaxed line that fails above the
+stamp of a waiting read is checked with one read in msg_contain. The read
+with a faulted partial write was stopped while a poisoned home copy was a
+third fault kind, because its check that the drained state stays reachable
+was on course to run well past five minutes, so msg_rdpart leaves poison to
+msg_partfail.
 
 Every configuration leaves out the items below.
 
@@ -1265,12 +1298,15 @@ Every configuration leaves out the items below.
   zero-mask lines are absent.
 * Each bridge makes at most two writes. Only the second write of bridge 0 may
   be relaxed or partial.
-* Only bridge 0 reads, once, from line 0 or the last line. With one read, the
-  AR hold after a clear and the two closed windows that the gate keeps for
-  waiting reads are not modeled. The gate judges the read by every window,
-  and only once the read is ordered. A read that containment would answer
-  earlier gets the same answer then, because a window never stops
-  containing a read that it contains.
+* Only bridge 0 reads, once from line 0 or the last line, except in
+  msg_tworead, where it reads twice from line 0. The gate judges a read only
+  once it is ordered. A read that containment would answer earlier gets the
+  same answer then, because a window never stops containing a read that it
+  contains.
+* At most two windows open in a run, so the gate never drops a closed window
+  that a waiting read needs, and no clear closes a window while the AR hold
+  is already on. The model shows that the hold ends and what it waits for,
+  but not that it is needed.
 * The phantom agent acts once, on line 0, and never evicts on its own. A grant
   or read at the home writes back or invalidates its copy instead.
 * Each lane other than DAT.O in msg_snoop and msg_phread holds one message,
@@ -1278,7 +1314,8 @@ Every configuration leaves out the items below.
 * The retry limit is one, and ``COMP`` with error and poisoned ``READ_DATA``
   are absent. Poison reaches the home copy only while the line has no live
   grant, because a merged ``COMMIT`` rewrites every byte.
-* At most one fault and one clear occur per run, except in msg_contain.
+* At most one fault and one clear occur per run, except in msg_contain and
+  msg_tworead.
 
 Each configuration also leaves out the items below, and another configuration
 checks them.
@@ -1293,10 +1330,14 @@ msg_contain  phantom agent, partial writes, timeouts and late responses, ``RETRY
 msg_phread   retries and credit grants, faults and containment, a second write of bridge 1
 msg_rdshort  phantom agent, relaxed and partial writes, faults other than the retry limit, containment clear, a second write of bridge 1
 msg_partfail phantom agent, reads, resource shortage and reclaim, ``RETRY`` with a resource free, a second write of bridge 1
+msg_tworead  phantom agent, relaxed and partial writes, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage, a second write of bridge 1
+msg_rdpart   phantom agent, a poisoned home copy, resource shortage and reclaim, ``RETRY`` with a resource free, a second write of bridge 1, a second read
 ============ ================================================================================================================================
 
-No configuration checks a read together with a partial write and a fault, a
-phantom agent together with any fault, or two reads.
+No configuration checks a phantom agent together with any fault, two reads
+together with a relaxed or partial write, or a third containment window. A
+third window is needed before the gate drops a closed window and before a
+clear can close a window while the AR hold is on.
 
 12.5 Review faults in the models
 --------------------------------
@@ -1317,6 +1358,7 @@ second review case 17, a grant invalidates every other copy               msg_sn
 second review case 17, commits become visible in DAT.O order              msg_snoop   strict order at the home                          14    test_two_commits_queued_on_dato
 second review case 19, a retried line failed by containment ends          msg_retry   deadlock                                          29    test_contained_retry_ends_record
 section 8.3, a read is judged by every containment window since reset     msg_contain read stamped in an uncleared window answered OKAY 13    test_read_held_past_clear_relaxed_fail
+section 8.3, the gate keeps the first numbers of two closed windows       msg_tworead read stamped in an uncleared window answered OKAY 14    test_read_waits_across_two_clears
 ========================================================================= =========== ================================================= ===== ======================================
 
 Removing the hold of finding 4 leaves the home to do something else with the
@@ -1330,7 +1372,12 @@ has retired. The copy for section 8.3 keeps only the latest window and judges
 a closed window by a 1-bit epoch, as the earlier rule did. Once a relaxed
 line's failure has opened a second window above the read's stamp, the copy
 answers the read from the fabric, although the strict write at its stamp was
-lost and the read was accepted before the clear.
+lost and the read was accepted before the clear. The copy for the two closed
+windows keeps only the latest closed window. A read stamped in the first
+window waits at the gate while a strict write of another line fails and its
+window is cleared. The copy then judges the read by the second window alone
+and answers it from the fabric, although the strict write at its stamp was
+lost.
 
 13. Test Plan
 =============
