@@ -64,7 +64,7 @@ at 128 entries, run on the revision before and after the change.
 No. Case                                                                                                                                                                                                                                                                                                                             Severity Fix or decision                                                                                                                                                                                                                                                                                                                                                       Covered by
 === ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== =========================================================================================================================================================================================================================================================================================================
 21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells.                                                                                                                decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells.                                                                                           make formal, dv/unit order tests, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (reduced sizes), test_write_throughput (make test), make age-area
-22  A read stamped in a failed window still waits at the gate when the window is cleared and a second window opens, and it is answered OKAY. A read that waits across two clears finds its 1-bit epoch equal again and is answered OKAY. Either read returns data older than a strict write accepted before it that never committed. high     Every window that was open at a read's acceptance or opened later is counted. The gate keeps the first numbers of the windows of the current and the previous read epoch, which also cover every later window because first numbers never decrease. A clear that finds reads of the previous epoch still waiting holds AR acceptance until they have passed the gate. test_read_waits_across_two_windows, test_read_waits_across_two_clears, message model msg_fault
+22  A read stamped in a failed window still waits at the gate when the window is cleared and a second window opens, and it is answered OKAY. A read that waits across two clears finds its 1-bit epoch equal again and is answered OKAY. Either read returns data older than a strict write accepted before it that never committed. high     Every window that was open at a read's acceptance or opened later is counted. The gate keeps the first numbers of the windows of the current and the previous read epoch, which also cover every later window because first numbers never decrease. A clear that finds reads of the previous epoch still waiting holds AR acceptance until they have passed the gate. test_read_waits_across_two_windows, test_read_waits_across_two_clears, message model msg_fault and msg_tworead
 23  The head's ``GRANT`` and a younger line's ``GRANT_DATA`` arrive in one cycle, and another ``GRANT_DATA`` follows in the next. ``GRANT_DATA`` holds the one grant port into the ordering engine, so a snoop that arrived with the head's ``GRANT`` is decided while that grant still waits, and is answered ``CANCELLED``.        high     A grant still waiting when the snoop decision meets its record travels with the snoop query, and the ordering engine counts it as granted. The head is forced to commit and answers ``RELEASED``. Only the record's own ``GRANT_DATA`` still takes the grant port. A line still merging counts as granted too, and its forced commit waits for the merge.             test_head_grant_pair_snoop, unit tests head_grant_pair_snoop and merging_forced, order proof of ``make formal`` (a forced line retires forced and never commits before its merge done), assertions a_head_snoop_not_cancelled (merge window included), a_relaxed_snoop_not_cancelled and a_forced_commits
 24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                                      medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                                                                                                                             bounded answer proof of ``make formal``, assertion a_done_sent
 25  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires.                                                                        medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts.                                                                                                               test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth-reduced
