@@ -1413,6 +1413,12 @@ test_head_retry_with_younger_grants    retry the head while younger writes hold 
 test_wrap_aliases_partial_write        WRAP burst returning to a line with a partial write in flight                                          chain order, merged bytes correct
 test_read_behind_strict_under_snoops   a read behind a strict write to another line under heavy snooping                                      read waits for the write, no snoop over 24 cycles
 test_reset_under_traffic               reset in mid-traffic, then access in the first cycle after reset                                       no transfer in reset, clean restart
+test_window_opens_with_clear           the clear's APB write swept over 20 cycles around the failing line's ``ERROR``                         one switch from a window kept open to a closed one, registers, later write and read as section 8.3
+test_head_merge_snoop                  snoop a partial head or relaxed line 0 to 4 cycles after its ``GRANT_DATA``, six kinds of traffic      forced commit of the merged line, then ``RELEASED``, never ``CANCELLED``
+test_partial_takes_failed_record       a failed relaxed line retires as its record's next owner, a partial line, gets ``GRANT_DATA``          the merged line commits, B of each write as the model gives, no hang
+test_quiesce_request_meets_valid       quiesce by pin or CTRL.QUIESCE 0 to 3 edges after AWVALID and ARVALID rise                             no AW or AR after edge R, acknowledge after the drain, AW and AR again at D+1
+test_quiesce_ack_waits_for_inputs      an AW and an AR accepted as the request arrives, W beats and RREADY held back                          acknowledge only after the beats are taken and every line has drained
+test_aw_ready_with_w_held              eight 4-beat AWs back to back with WVALID low, then the W beats of one burst at a time                 three AWs accepted, each later AW at the edge that section 4.1 gives
 ====================================== ====================================================================================================== ========================================================================================
 
 The tests below follow the counterexamples of section 12.5, one test each,
