@@ -231,15 +231,17 @@ class FaultMix:
             if self.paused or len(self.pending) > 40:
                 await RisingEdge(self.dut.clk)
                 continue
-            roll = rng.random()
-            if roll < 0.07:
-                self.victim()
-            elif roll < 0.55:
-                self.background_write()
-            else:
-                self.background_read()
+            self.traffic_step(rng.random())
             for _ in range(rng.choice((0, 0, 1, 2, 4, 10))):
                 await RisingEdge(self.dut.clk)
+
+    def traffic_step(self, roll):
+        if roll < 0.07:
+            self.victim()
+        elif roll < 0.55:
+            self.background_write()
+        else:
+            self.background_read()
 
     async def quiet(self):
         """Stop issuing and wait until every issued AW and AR is accepted."""
@@ -996,26 +998,17 @@ class DenseMix(FaultMix):
             self.read(addr, LINE_BYTES, axi_id)
         self.counts["victims"] += 1
 
-    async def traffic(self):
-        rng = self.rng
-        while not self.done:
-            self.pending = [event for event in self.pending if not event.is_set()]
-            if self.paused or len(self.pending) > 40:
-                await RisingEdge(self.dut.clk)
-                continue
-            roll = rng.random()
-            if roll < 0.10:
-                self.victim()
-            elif roll < 0.30:
-                self.shared_write()
-            elif roll < 0.45:
-                self.shared_read()
-            elif roll < 0.75:
-                self.background_write()
-            else:
-                self.background_read()
-            for _ in range(rng.choice((0, 0, 1, 2, 4, 10))):
-                await RisingEdge(self.dut.clk)
+    def traffic_step(self, roll):
+        if roll < 0.10:
+            self.victim()
+        elif roll < 0.30:
+            self.shared_write()
+        elif roll < 0.45:
+            self.shared_read()
+        elif roll < 0.75:
+            self.background_write()
+        else:
+            self.background_read()
 
     # Quiesce
     async def quiesce_step(self):

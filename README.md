@@ -41,7 +41,9 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
   same-line chains.
 - Snoop cancellation with head protection, retry with age-ordered reissue and
   a retry limit, timeouts with orphan records, and containment windows of
-  strict sequence numbers after a failed write.
+  strict sequence numbers after a failed write. AW acceptance is held before
+  the 16-bit strict sequence can run half its range past a waiting read or an
+  open window.
 - Partial-line merge engine (`MERGE_EN`) and relaxed ordering (`RELAXED_EN`),
   each removable at build time.
 - APB4 registers with an 8-entry error log, interrupt, and a quiesce-and-drain
@@ -88,7 +90,7 @@ the names of any other tool that is missing.
 | `make formal` | every SymbiYosys task of `dv/formal/` must end PASS, so an undecided proof fails | yes |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy, builds it at reduced sizes and runs its catching test; fails on an unwaived survivor, a row that does not build or whose line is gone, a crash or a time-out | yes |
 | `make model` | rumur on the protocol models | no |
-| `make regress` | the random top-level tests on seeds 1001 to 1050 on each reduced build | no |
+| `make regress` | the four random top-level tests on seeds 1001 to 1050 on each reduced build | no |
 | `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count | no |
 | `make synth` | synthesis of the full-size build on ASAP7, unit by unit, with cells, area, flops, output drivers and slow-corner setup slack before placement per unit | no |
 | `make synth-reduced` | the same at reduced sizes, with the flow's speed script | no |
@@ -122,27 +124,28 @@ D pins and macro inputs at the slow corner before placement, against the
 
 | Run | Cells | Area (um2, with 19 macros) | Flops | Worst slack | Per unit |
 |---|---|---|---|---|---|
-| `make synth`, full size, area script | 908,449 | 117,171 | 99,492 | +749 ps (control) | front end +975, ordering +881, snoop +1,069, read +1,112, fabric +1,317, merge +1,771, buffers +1,580, control +749 ps |
+| `make synth`, full size, area script | 911,974 | 117,456 | 99,755 | +765 ps (control) | front end +962, ordering +823, snoop +983, read +1,112, fabric +1,317, merge +1,232, buffers +1,547, control +765 ps |
 | `make synth-reduced`, 32/32/64/64/32 sizes, speed script | 225,277 | 34,942 | 31,632 | +678 ps (ordering) | front end +989 (it was -838 before the W acceptance rework), snoop +1,393, read +939, fabric +1,341, merge +1,723, buffers +1,733, control +835 ps |
 | `make age-area`, age matrix alone at 128 entries | 98,300 | | 8,128 | | before the single-triangle rework the same command gave 180,989 cells and 16,384 flops |
 
-Every output is driven by a flop in both runs. The full-size run read the
-design in 3 minutes and mapped it in 78 minutes with a peak of 2.5 GB. The
-full-size and reduced figures come from the revision merged before the
-containment-window and head-protection changes.
+Every output is driven by a flop in both runs. The full-size run used the
+released RTL, read the design in 1 minute and mapped it in 36 minutes with a
+peak of 2.5 GB, and its worst output path leaves 1,427 ps. The reduced run
+comes from an earlier revision, before the containment-window,
+head-protection, sequence-hold and quiesce changes.
 
 Other results are listed below.
 
 | Check | Result |
 |---|---|
-| `make coverage` | 145 runs merged: 98.9% of lines (1,951 of 1,973) and 99.1% of branches (573 of 578) of `rtl/`, with 163 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 93.3% and 97.8%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.1% and 98.8%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 18 test plan cover points are hit. The remaining holes are constant functions folded at build time, the RAM model's read-during-write case and short arms in the commit select, the retry tree and the burst splitter |
-| `make formal` | unbounded (abc pdr): the ordering engine at four trackers (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), and the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded: one live grant per line in a four-record snoop unit to depth 16, and every decided snoop answered within 9 cycles on the decision stage to depth 13 |
+| `make coverage` | 164 runs merged: 98.9% of lines (1,985 of 2,007) and 99.2% of branches (585 of 590) of `rtl/`, with 152 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 93.3% and 97.8%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 19 test plan cover points of that run are hit, and the three added after it (`agl_rd_arq.c_seq_hold`, `agl_iocb.c_quiesce_meets_aw`, `agl_iocb.c_quiesce_waits_for_inputs`) were hit 827, 10 and 2,125 times in its data. The remaining holes are constant functions folded at build time, the RAM model's read-during-write case and short arms in the commit select, the retry tree and the burst splitter |
+| `make formal` | unbounded (abc pdr): the ordering engine at four trackers (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line, one forced during its merge included, retires forced), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), and the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded: one live grant per line in a four-record snoop unit to depth 16, and every decided snoop answered within 9 cycles on the decision stage to depth 13 |
 | `make mutants` | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value that is overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test |
-| `make model` | eight runs pass: snoop configuration 130,007 states in 20 s, retry 1,343,434 in 124 s, fault 917,584 in 293 s, two-window containment 458,662 in 70 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 92 s, faulted partial write 39,623 in 9 s, pipeline model 42,352 in 13 s. A copy with the single-window containment rule fails with a 13-step counterexample |
-| `make regress` | 450 runs (three random tests, seeds 1001 to 1050, three reduced builds): 392 passed and 58 failed, all of them `test_fault_mix`. 52 failed on a failure right after a clear reopening the cleared window, 1 on the ordering-engine assertion `a_merge_done_expected` (seed 1015), and 5 on an AW count error of the test itself, fixed during the run. The run used the RTL before the containment-window change, and the test changed twice during it |
+| `make model` | ten runs pass: snoop configuration 130,007 states in 10 s, retry 1,343,434 in 142 s, fault 917,584 in 76 s, two-window containment 458,662 in 36 s, phantom-owner read 500,527 in 42 s, read under resource shortage 177,958 in 17 s, faulted partial write 39,623 in 2 s, two reads across two clears 859,444 in 69 s, read with a faulted partial write 835,416 in 64 s, pipeline model 42,352 in 3 s, at a load average of 6 to 10. A copy with the single-window containment rule fails with a 13-step counterexample, and a copy whose read gate keeps one closed window fails the two-read run with a 14-step counterexample |
+| `make regress` | 450 runs of `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` (seeds 1001 to 1050, three reduced builds, 66.5 minutes on 3 workers) all passed, on the RTL before the sequence hold, the quiesce acknowledge change and the merge fixes. `test_fault_mix_dense` joined the regression afterwards, and its 150 runs on the same seeds and builds gave 148 passed and 2 failed on the ordering-engine assertion `a_merge_done_expected` (small seed 1029, small_no_relaxed seed 1007). Both came from a failed line's stale record index that blocked the `GRANT_DATA` of the record's next owner, and both pass on the fixed RTL, where they run in CI. On the final RTL the whole regression, 600 runs of the four tests on seeds 1001 to 1050 and the three reduced builds, passed, in two parts (seeds 1001 to 1010 on 5 workers, 1011 to 1050 on 6 workers, 28 minutes in all) |
 | `make pnr` | `agl_csr` at the layout sizes: 5,079 cells, every net routed, no DRC violation, worst slack WC setup +533 ps, WC hold +14 ps, BC setup +968 ps, BC hold +34 ps, 100 minutes |
-| `make gls` | netlist of the top at the layout sizes (86,486 cells) in Icarus: all 17 control outputs known from the fourth reset cycle on when started from unknown state, and `test_incr_full_lines` and `test_read_behind_strict_write` pass through the home and reference models |
-| CI time | `.ci/run` on a fresh clone with an empty HOME took 38 minutes on this 8-core machine with no other load: lint and elaboration, then the proofs beside the test builds, 185 test cases (183 passed and 2 known issues in 4 minutes on 8 workers), coverage, and the mutants. That run stopped on a proof harness that was fixed afterwards, and `make formal` then passed alone in 13.5 minutes. The half-hour aim is missed, and no 2-core run has been timed |
+| `make gls` | netlist of the top at the layout sizes (86,408 cells, final RTL) in Icarus: all 17 control outputs known in every one of 205 sampled cycles from the fourth reset cycle on, when started from unknown state, and `test_incr_full_lines` and `test_read_behind_strict_write` pass through the home and reference models |
+| CI time | `.ci/run` on a fresh clone with an empty HOME took 45 minutes on this 8-core machine, with two unit layouts running beside it: lint and elaboration of the three builds, the 13 proof tasks (all PASS) beside the test builds, 205 test cases (all passed, in 6 minutes on 8 workers), coverage, and the mutants. The half-hour aim is missed, and no 2-core run has been timed |
 
 ## Physical Layout
 
@@ -167,20 +170,18 @@ listed in the runners' known-issue lists.
 
 | Item | Reason |
 |---|---|
-| sequence wrap under a waiting read | `test_read_waits_across_sequence_wrap` fails. A read that is ordered but held in the AR queue (RREADY low, read trackers full) while more than 32,768 strict writes commit compares as unordered again, and the read engine's `a_gate_ordered` assertion fires. The planned fix holds strict AW acceptance while the strict sequence is 2^14 or more ahead of the oldest waiting stamp. |
-| head answered `CANCELLED` while merging | a strict head whose `GRANT_DATA` merge is still in progress (two cycles) is not eligible in the ordering engine, so a snoop in that window is answered `CANCELLED`. The head-protection assertion leaves that window out. |
-| merge assertion in the fault mix | `test_fault_mix` seed 51 on the reduced build fails on `a_merge_done_expected` in the ordering engine. Seed 1015 of `make regress` stopped on the same assertion about three cycles after a strict partial line got its third `GRANT_DATA`, each earlier grant cancelled by a snoop. Not reduced yet. |
-| quiesce and registered readies | the specification gives no last cycle in which an AW or AR can be accepted after the quiesce request, and the acknowledge does not name the input stages. Not tested. |
-| review case R4 | a window opening in the cycle a clear takes effect is specified but has no directed test. |
-| model counterexample test | `test_read_held_past_clear_relaxed_fail` (section 12.5 of the specification) is not written yet. |
-| CI time | `.ci/run` took 38 minutes on an 8-core machine, over the half-hour aim. A 2-core machine has not been timed, and it may come near the two-hour limit. |
-| fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear, and puts every fault on a line of its own. |
-| layout | `make pnr` has passed for `agl_csr` only. The `agl_merge` run stopped after clock-tree synthesis with no result, and the other six units have not been run. Each unit is laid out alone with half-cycle port budgets, so paths between units and the top are not laid out, and the fabric engine, read engine and buffers (2,700 to 3,150 port bits) may not route on their dies. |
+| merge window not reachable at the ports | a snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the ordering engine's unit tests and proof, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof does not model. |
+| long open window | the part of the sequence hold (section 5.1 of the specification) that stops AW after 16,384 strict AWs enter an open window has no directed test. It is checked by the assertion `a_window_distance` and was tried once with a probe that is not kept. |
+| retry ages | the 16-bit ages that order retried requests are compared modulo 2^16 and the sequence hold does not bound them, so a request retried while 32,768 or more mostly relaxed AWs are accepted can be reissued out of age order. Every retried request is still reissued on its own credit grant. |
+| quiesce acknowledge bound | section 9.1 of the specification bounds the acknowledge to 16 edges after the last drain event when no snoop arrives. The tests saw it at most 4 edges after a B or R beat, and the bound after a `COMP`, `CANCEL` or snoop response is reasoned, not measured. |
+| CI time | `.ci/run` took 45 minutes on this 8-core machine while two unit layouts ran beside it, over the half-hour aim. A 2-core machine has not been timed, and it may come near the two-hour limit. |
+| fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
+| layout | LAYOUT_ROW |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | one live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the reorder buffer delivery bound only at two trackers. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
-| proof harness inputs | the ordering engine's own proof and unit bench tie the grant carried by a snoop query to zero, and the B-slot ring's free-plus-taken count is checked only in its proof, not by an assertion in the module. |
-| protocol model gaps | no configuration checks a read together with a partial write and a fault, a phantom agent together with any fault, or two reads, so the AR hold after a clear and the two windows kept by the read gate are not model-checked. The retry and fault configurations come near the five-minute limit on a loaded machine. |
+| proof harness inputs | the ordering engine's own proof and unit bench tie the grant carried by a snoop query to zero, a merge done that arrives after a drop is outside the ordering proof's environment (the merge engine excludes it, and simulation checks it), and the B-slot ring's free-plus-taken count is checked only in its proof, not by an assertion in the module. |
+| protocol model gaps | no configuration checks a phantom agent together with any fault, two reads together with a relaxed or partial write, or a third containment window, so the read gate dropping a closed window and a clear during the AR hold are not model-checked, and a model without the AR hold would still pass. Poisoned read data, the one-cycle AR hold and a read accepted in the cycle of a clear are not modeled. The retry and fault configurations come near the five-minute limit at a load average of about 20. |
 | two home models | the two-bridge home model (`dv/tb/home_shared.py`) repeats much of the single-bridge home's logic rather than sharing it. |
-| unhit cover properties | `agl_csr.c_status_clear_race`, `agl_err_log.c_push_pop_full` and `agl_fab_engine.c_crd_return_blocks_wreq`, which are outside the test plan, are never hit. |
+| unhit cover properties | `agl_csr.c_status_clear_race`, `agl_err_log.c_push_pop_full` and `agl_iocb.c_quiesce_ack_with_snoop`, which are outside the test plan, are never hit, nor are the two merge-window covers named above. No test sends a snoop while the bridge is quiesced, so a snoop answered while the acknowledge is high is not exercised. |
 | full-size mapping script | with the flow's speed script a full-size run spent over half an hour in ABC on four units and was stopped, so `make synth` uses the area script. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock. The testbench checks outputs from the second edge. |
