@@ -89,6 +89,6 @@ export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.60
 export TNS_END_PERCENT     = 100
 
-# A unit has up to about 2,800 port bits on a small die, so pins may take
+# A unit has up to about 3,150 port bits on a small die, so pins may take
 # every routing track along the edge.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
