@@ -11,6 +11,7 @@ set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set paths [find_timing_paths -from $data_inputs -to [all_outputs] -path_delay max \
   -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
 
+puts "port bits [llength [all_inputs]] in, [llength [all_outputs]] out"
 puts "through paths [llength $paths]"
 foreach path [lrange $paths 0 9] {
   puts [format "through %s -> %s" \
