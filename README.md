@@ -140,7 +140,7 @@ Other results are listed below.
 | `make mutants` | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value that is overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test |
 | `make model` | eight runs pass: snoop configuration 130,007 states in 20 s, retry 1,343,434 in 124 s, fault 917,584 in 293 s, two-window containment 458,662 in 70 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 92 s, faulted partial write 39,623 in 9 s, pipeline model 42,352 in 13 s. A copy with the single-window containment rule fails with a 13-step counterexample |
 | `make regress` | 450 runs (three random tests, seeds 1001 to 1050, three reduced builds): 392 passed and 58 failed, all of them `test_fault_mix`. 52 failed on a failure right after a clear reopening the cleared window, 1 on the ordering-engine assertion `a_merge_done_expected` (seed 1015), and 5 on an AW count error of the test itself, fixed during the run. The run used the RTL before the containment-window change, and the test changed twice during it |
-| `make pnr` | `agl_csr` at the layout sizes: 5,079 cells, every net routed, no DRC violation, worst slack WC setup +533 ps, WC hold +14 ps, BC setup +968 ps, BC hold +34 ps, 100 minutes |
+| `make pnr` | revision 146954c at the layout sizes, one attempt per unit: merge (4,527 cells), ordering (6,270) and control (4,964) are routed with no DRC violation and meet hold at both corners, but fail setup at WC (-49.1, -420.1 and -68.2 ps) and BC (-24.4, -192.4 and -33.2 ps) on their input-to-output paths alone. The fabric engine was still routing, and the front end, snoop unit, read engine and buffers have no result. Details are in Physical Layout |
 | `make gls` | netlist of the top at the layout sizes (86,486 cells) in Icarus: all 17 control outputs known from the fourth reset cycle on when started from unknown state, and `test_incr_full_lines` and `test_read_behind_strict_write` pass through the home and reference models |
 | CI time | `.ci/run` on a fresh clone with an empty HOME took 38 minutes on this 8-core machine with no other load: lint and elaboration, then the proofs beside the test builds, 185 test cases (183 passed and 2 known issues in 4 minutes on 8 workers), coverage, and the mutants. That run stopped on a proof harness that was fixed afterwards, and `make formal` then passed alone in 13.5 minutes. The half-hour aim is missed, and no 2-core run has been timed |
 
@@ -151,13 +151,71 @@ The default build is several hundred thousand cells, far past one layout, so
 (`syn/pnr/config.mk`, with the unit's module as `AGL_UNIT`) and one SDC
 (`syn/pnr/constraints.sdc`). Every unit uses the same sizes: 8 write and read
 trackers, 16 line records, 16 B slots and an 8-entry AR queue, with merge and
-relaxed ordering built in. At these sizes every unit synthesizes to fewer than
-40,000 cells (`make pnr-synth`: front end 18,221, ordering 7,097, snoop
-19,878, read 23,615, fabric 13,077, buffers 1,309 with 19 macros, merge 3,428,
-control 4,996). Every unit port has a maximum delay of half the 2.604 ns cycle
-and a minimum delay of 130 ps, and a unit passes when every net is routed, the
-router reports no violation, and setup and hold slack are not negative at the
-WC and BC corners.
+relaxed ordering built in. Every unit port has a maximum delay of half the
+2.604 ns cycle and a minimum delay of 130 ps, and a unit passes when every net
+is routed, the router reports no violation, and setup and hold slack are not
+negative at the WC and BC corners. Each die is sized for 40% cell utilization,
+and the pins are placed on M4 and M5 at up to one per track.
+
+The figures of this section were taken on revision 146954c. Later changes to
+the ordering engine, merge engine, front end, read engine, control unit and
+top are not laid out. At that revision every unit synthesizes to fewer than
+40,000 cells, and besides the cell count `make pnr-synth` gives the port
+bits of each unit and the endpoints reached by a path from an input port to an
+output port, as listed below.
+
+| Unit | Cells | Port bits in, out | Input-to-output endpoints | Outputs reached, from the worst input |
+|---|---|---|---|---|
+| merge (`agl_merge`) | 3,428 | 587, 601 | 64 | `mwr_be_o` from `wmask_rdata_i` |
+| ordering (`agl_wr_order`) | 6,383 | 807, 745 | 515 | `dato_o` from `wbuf_rdata_i`, `dato_reserve_o`, `snp_query_eligible_o` and `snp_query_busy_o` from `snp_query_trk_i` |
+| control (`agl_csr`) | 4,904 | 220, 43 | 1 | quiesce bit of `cfg_o` from `quiesce_req_i` |
+| fabric (`agl_fab_engine`) | 13,077 | 1,411, 1,412 | 0 | |
+| front end (`agl_axi_front`) | 18,337 | 708, 805 | 42 | `order_stamp_o` from `s_axi_awvalid_i`, `wbuf_waddr_o` from `trk_idx_i`, `wbuf_we_o`, `trk_pop_o` and `rec_pop_o` from `trk_avail_i` |
+| snoop (`agl_snoop_hazard`) | 19,585 | 306, 208 | 22 | `grant_o`, `grant_valid_o`, `fail_valid_o`, `snp_drop_o`, `snp_force_o` and `snp_query_grant_o` from `retire_i`, `gdata_trk_o` and `gdata_live_o` from `dati_tag_i`, `line_ready_o` from `snp_valid_i` |
+| read (`agl_rd_engine`) | 23,774 | 1,371, 1,327 | 516 | `rbuf_wdata_o`, `rbuf_waddr_o` and `rbuf_we_o` from `dati_i` |
+| buffers (`agl_line_buffer`) | 1,309 with 19 macros | 1,930, 1,217 | 1 | `wbuf_ready_o` from `mwr_we_i` |
+
+An input-to-output path has no time left, because its two port delays add up
+to the whole cycle, so each of these endpoints fails setup in the layout
+whatever the placement. Only the fabric engine has none. Registering these
+outputs in the RTL, or giving such paths a port budget of their own in the
+SDC, would remove the failures. Neither has been done.
+
+The layout results are listed below. Each unit was run once (attempt 1) on two
+threads, and every figure comes from `make pnr` and its report check. Slack is
+the worst over all endpoints, in picoseconds, and memory is the peak of one
+flow step.
+
+| Unit | Die (um) | Cells after layout | Unrouted nets, DRC | WC setup | WC hold | BC setup | BC hold | Flow time | Peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| merge | 40.8 x 40.8 | 4,527 | 0, 0 | -49.1 (64 endpoints) | +23.0 | -24.4 (64) | +42.3 | 57 min | 2.1 GB | fails setup |
+| ordering | 47.8 x 47.8 | 6,270 | 0, 0 | -420.1 (515) | +30.2 | -192.4 (515) | +31.4 | 61 min | 2.7 GB | fails setup |
+| fabric | 71.1 x 71.1 | in detailed routing | | | | | | | | no result yet |
+| control | 42.3 x 42.3 | 4,964 | 0, 0 | -68.2 (1) | +13.0 | -33.2 (1) | +28.4 | 36 min | 2.3 GB | fails setup |
+
+The failing endpoints of the merge, ordering and control runs are exactly as
+many as their input-to-output endpoints. Their worst paths are
+`wmask_rdata_i` to `mwr_be_o` (an inverter between two port buffers),
+`snp_query_trk_i` to `dato_reserve_o` (eleven gates) and `quiesce_req_i` to
+`cfg_o`. Every other endpoint meets setup and hold at both corners.
+
+The fabric engine was still in detailed routing and the front end in its first
+steps when these figures were written, and the snoop unit, read engine and
+buffers have not been laid out. The earlier figure for the control unit
+(+533 ps WC setup) is not reproduced at this revision.
+
+A small unit takes 36 to 61 minutes. In the merge run (57 minutes), detailed
+routing took 46 minutes, global routing 6 minutes and every other step less
+than a minute. Each routing step starts with pin access, which took 5 and 7.5
+minutes, and the router then needed four passes over 21 mm of wire. Both costs
+follow the instance count and the wire length rather than the port count. The
+pins fill at most half of the edge slots (1,188 of 3,280 for the merge engine,
+2,823 of 5,808 for the fabric engine), and repair_timing took about a minute
+or less in every step. Pin access cost 0.05 to 0.09 CPU seconds per instance
+in every run on this machine, the flow's own `gcd` example included. The
+machine was shared with other jobs at a load of 7 to 25 on 8 cores, and the
+router had 0.64 of a core on average in the merge run against 1.55 in the
+ordering run. No setting of the flow was changed for run time.
 
 ## Known issues
 
@@ -175,7 +233,7 @@ listed in the runners' known-issue lists.
 | model counterexample test | `test_read_held_past_clear_relaxed_fail` (section 12.5 of the specification) is not written yet. |
 | CI time | `.ci/run` took 38 minutes on an 8-core machine, over the half-hour aim. A 2-core machine has not been timed, and it may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear, and puts every fault on a line of its own. |
-| layout | `make pnr` has passed for `agl_csr` only. The `agl_merge` run stopped after clock-tree synthesis with no result, and the other six units have not been run. Each unit is laid out alone with half-cycle port budgets, so paths between units and the top are not laid out, and the fabric engine, read engine and buffers (2,700 to 3,150 port bits) may not route on their dies. |
+| layout | `make pnr` passes for no unit at revision 146954c. Every unit but the fabric engine has paths from an input port to an output port, and these fail setup under the half-cycle port budgets (merge -49.1 ps, ordering -420.1 ps and control -68.2 ps at WC, each otherwise clean). The fabric engine has no result yet, and the front end, snoop unit, read engine and buffers have not been laid out. Each unit is laid out alone, so paths between units and the top are not laid out, and the register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | one live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the reorder buffer delivery bound only at two trackers. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | the ordering engine's own proof and unit bench tie the grant carried by a snoop query to zero, and the B-slot ring's free-plus-taken count is checked only in its proof, not by an assertion in the module. |
