@@ -140,7 +140,7 @@ Other results are listed below.
 | `make mutants` | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value that is overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test |
 | `make model` | eight runs pass: snoop configuration 130,007 states in 20 s, retry 1,343,434 in 124 s, fault 917,584 in 293 s, two-window containment 458,662 in 70 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 92 s, faulted partial write 39,623 in 9 s, pipeline model 42,352 in 13 s. A copy with the single-window containment rule fails with a 13-step counterexample |
 | `make regress` | 450 runs (three random tests, seeds 1001 to 1050, three reduced builds): 392 passed and 58 failed, all of them `test_fault_mix`. 52 failed on a failure right after a clear reopening the cleared window, 1 on the ordering-engine assertion `a_merge_done_expected` (seed 1015), and 5 on an AW count error of the test itself, fixed during the run. The run used the RTL before the containment-window change, and the test changed twice during it |
-| `make pnr` | revision 146954c at the layout sizes, one attempt per unit: merge (4,527 cells), ordering (6,270) and control (4,964) are routed with no DRC violation and meet hold at both corners, but fail setup at WC (-49.1, -420.1 and -68.2 ps) and BC (-24.4, -192.4 and -33.2 ps) on their input-to-output paths alone. The fabric engine was still routing, and the front end, snoop unit, read engine and buffers have no result. Details are in Physical Layout |
+| `make pnr` | revision 146954c at the layout sizes, one attempt per unit: the fabric engine passes (17,233 cells, every net routed, no DRC violation, worst slack WC setup +422.4 ps, WC hold +31.3 ps, BC setup +857.2 ps, BC hold +29.5 ps, 113 minutes). Merge (4,527 cells), ordering (6,270) and control (4,964) are routed with no DRC violation and meet hold at both corners, but fail setup at WC (-49.1, -420.1 and -68.2 ps) and BC (-24.4, -192.4 and -33.2 ps) on their input-to-output paths alone. The front end was stopped in detailed routing, the buffers stopped with an error in clock-tree synthesis on hold repair at the macro inputs, and the snoop unit and read engine were not run. Details are in Physical Layout |
 | `make gls` | netlist of the top at the layout sizes (86,486 cells) in Icarus: all 17 control outputs known from the fourth reset cycle on when started from unknown state, and `test_incr_full_lines` and `test_read_behind_strict_write` pass through the home and reference models |
 | CI time | `.ci/run` on a fresh clone with an empty HOME took 38 minutes on this 8-core machine with no other load: lint and elaboration, then the proofs beside the test builds, 185 test cases (183 passed and 2 known issues in 4 minutes on 8 workers), coverage, and the mutants. That run stopped on a proof harness that was fixed afterwards, and `make formal` then passed alone in 13.5 minutes. The half-hour aim is missed, and no 2-core run has been timed |
 
@@ -182,16 +182,19 @@ outputs in the RTL, or giving such paths a port budget of their own in the
 SDC, would remove the failures. Neither has been done.
 
 The layout results are listed below. Each unit was run once (attempt 1) on two
-threads, and every figure comes from `make pnr` and its report check. Slack is
-the worst over all endpoints, in picoseconds, and memory is the peak of one
-flow step.
+threads, and every figure comes from `make pnr`, its report check and the
+flow's logs. The placement count includes tap cells and the final count does
+not. Slack is the worst over all endpoints, in picoseconds, with the failing
+endpoints in parentheses, and memory is the peak of one flow step.
 
-| Unit | Die (um) | Cells after layout | Unrouted nets, DRC | WC setup | WC hold | BC setup | BC hold | Flow time | Peak memory | Result |
+| Unit | Die (um) | Cells placed, final | Unrouted nets, DRC | WC setup | WC hold | BC setup | BC hold | Flow time | Peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| merge | 40.8 x 40.8 | 4,527 | 0, 0 | -49.1 (64 endpoints) | +23.0 | -24.4 (64) | +42.3 | 57 min | 2.1 GB | fails setup |
-| ordering | 47.8 x 47.8 | 6,270 | 0, 0 | -420.1 (515) | +30.2 | -192.4 (515) | +31.4 | 61 min | 2.7 GB | fails setup |
-| fabric | 71.1 x 71.1 | in detailed routing | | | | | | | | no result yet |
-| control | 42.3 x 42.3 | 4,964 | 0, 0 | -68.2 (1) | +13.0 | -33.2 (1) | +28.4 | 36 min | 2.3 GB | fails setup |
+| merge | 40.8 x 40.8 | 4,772, 4,527 | 0, 0 | -49.1 (64) | +23.0 | -24.4 (64) | +42.3 | 57 min | 2.1 GB | fails setup |
+| ordering | 47.8 x 47.8 | 6,576, 6,270 | 0, 0 | -420.1 (515) | +30.2 | -192.4 (515) | +31.4 | 61 min | 2.7 GB | fails setup |
+| control | 42.3 x 42.3 | 5,244, 4,964 | 0, 0 | -68.2 (1) | +13.0 | -33.2 (1) | +28.4 | 36 min | 2.3 GB | fails setup |
+| fabric | 71.1 x 71.1 | 16,116, 17,233 | 0, 0 | +422.4 | +31.3 | +857.2 | +29.5 | 113 min | 5.3 GB | passes |
+| front end | 82.6 x 82.6 | 20,746, none | not checked | none | none | none | none | 63 min when stopped | 5.5 GB | stopped in detailed routing |
+| buffers | 118.8 x 118.8 | 6,996, none | not checked | none | none | none | none | 12 min | 0.6 GB | flow error in clock-tree synthesis |
 
 The failing endpoints of the merge, ordering and control runs are exactly as
 many as their input-to-output endpoints. Their worst paths are
@@ -199,23 +202,39 @@ many as their input-to-output endpoints. Their worst paths are
 `snp_query_trk_i` to `dato_reserve_o` (eleven gates) and `quiesce_req_i` to
 `cfg_o`. Every other endpoint meets setup and hold at both corners.
 
-The fabric engine was still in detailed routing and the front end in its first
-steps when these figures were written, and the snoop unit, read engine and
-buffers have not been laid out. The earlier figure for the control unit
-(+533 ps WC setup) is not reproduced at this revision.
+The fabric engine, the one unit with no input-to-output path, passes. Its
+worst setup path runs from the snoop FIFO read pointer to `snp_o`. In detailed
+routing one M5 spacing violation between the `clk_i` pin and the
+`fab_reqw_o[50]` pin beside it on the bottom edge stayed through 23 router
+passes (about 17 minutes) before the router cleared it.
 
-A small unit takes 36 to 61 minutes. In the merge run (57 minutes), detailed
-routing took 46 minutes, global routing 6 minutes and every other step less
-than a minute. Each routing step starts with pin access, which took 5 and 7.5
-minutes, and the router then needed four passes over 21 mm of wire. Both costs
-follow the instance count and the wire length rather than the port count. The
-pins fill at most half of the edge slots (1,188 of 3,280 for the merge engine,
-2,823 of 5,808 for the fabric engine), and repair_timing took about a minute
-or less in every step. Pin access cost 0.05 to 0.09 CPU seconds per instance
-in every run on this machine, the flow's own `gcd` example included. The
-machine was shared with other jobs at a load of 7 to 25 on 8 cores, and the
-router had 0.64 of a core on average in the merge run against 1.55 in the
-ordering run. No setting of the flow was changed for run time.
+The front end was stopped in its first detailed-routing pass when time ran
+out. After global routing, with no overflow, the flow reported -597.7 ps WC
+setup slack on its input-to-output paths (worst `order_stamp_o`). The buffers
+run ended with an error in clock-tree synthesis. Hold repair found 1,859
+endpoints with hold violations, the worst -187.9 ps at the write-data pins of
+the register-file macros, and stopped at the flow's limit on inserted buffers
+after 1,402 of them. Its input-to-output path (`mwr_we_i` to `wbuf_ready_o`)
+stood at -66.2 ps WC setup at that point. The snoop unit and read engine have
+not been laid out, for lack of time, and their input-to-output paths fail
+setup whatever the layout. The earlier figure for the control unit (+533 ps
+WC setup) is not reproduced at this revision.
+
+A small unit takes 36 to 61 minutes and the fabric engine took 113. In the
+merge run (57 minutes), detailed routing took 46 minutes, global routing 6
+minutes and every other step less than a minute. Each routing step starts with
+pin access, which took 5 and 7.5 minutes, and the router then needed four
+passes over 21 mm of wire. In the fabric run, pin access took 11 and 7.5
+minutes and the first four router passes 62 minutes over 94 mm of wire. Both
+costs follow the instance count and the wire length rather than the port
+count. The pins fill at most half of the edge slots (1,188 of 3,280 for the
+merge engine, 2,823 of 5,808 for the fabric engine), and repair_timing took at
+most four minutes in any step. Pin access cost 0.05 to 0.09 CPU seconds per
+instance in every run on this machine, the flow's own `gcd` example included.
+The machine was shared with other jobs at a load of 6 to 25 on 8 cores, and
+the router had 0.64 of a core on average in the merge run against 1.55 in the
+ordering run and 1.66 in the fabric run. No setting of the flow was changed
+for run time.
 
 ## Known issues
 
@@ -233,7 +252,7 @@ listed in the runners' known-issue lists.
 | model counterexample test | `test_read_held_past_clear_relaxed_fail` (section 12.5 of the specification) is not written yet. |
 | CI time | `.ci/run` took 38 minutes on an 8-core machine, over the half-hour aim. A 2-core machine has not been timed, and it may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear, and puts every fault on a line of its own. |
-| layout | `make pnr` passes for no unit at revision 146954c. Every unit but the fabric engine has paths from an input port to an output port, and these fail setup under the half-cycle port budgets (merge -49.1 ps, ordering -420.1 ps and control -68.2 ps at WC, each otherwise clean). The fabric engine has no result yet, and the front end, snoop unit, read engine and buffers have not been laid out. Each unit is laid out alone, so paths between units and the top are not laid out, and the register-file macro has one timing model, which is used at both corners. |
+| layout | `make pnr` passes only for the fabric engine at revision 146954c. Every other unit has paths from an input port to an output port, and these fail setup under the half-cycle port budgets (merge -49.1 ps, ordering -420.1 ps and control -68.2 ps at WC, each otherwise clean, and the front end -597.7 ps after global routing). The buffers run stopped in clock-tree synthesis, where hold repair at the register-file macro data pins (worst -187.9 ps) reached the flow's buffer limit, so whether the buffers route is still unknown. The front end was stopped in detailed routing, and the snoop unit and read engine have not been laid out. Each unit is laid out alone, so paths between units and the top are not laid out, and the register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | one live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the reorder buffer delivery bound only at two trackers. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | the ordering engine's own proof and unit bench tie the grant carried by a snoop query to zero, and the B-slot ring's free-plus-taken count is checked only in its proof, not by an assertion in the module. |
