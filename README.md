@@ -143,7 +143,7 @@ Other results are listed below.
 | `make mutants` | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value that is overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test |
 | `make model` | ten runs pass: snoop configuration 130,007 states in 10 s, retry 1,343,434 in 142 s, fault 917,584 in 76 s, two-window containment 458,662 in 36 s, phantom-owner read 500,527 in 42 s, read under resource shortage 177,958 in 17 s, faulted partial write 39,623 in 2 s, two reads across two clears 859,444 in 69 s, read with a faulted partial write 835,416 in 64 s, pipeline model 42,352 in 3 s, at a load average of 6 to 10. A copy with the single-window containment rule fails with a 13-step counterexample, and a copy whose read gate keeps one closed window fails the two-read run with a 14-step counterexample |
 | `make regress` | 450 runs of `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` (seeds 1001 to 1050, three reduced builds, 66.5 minutes on 3 workers) all passed, on the RTL before the sequence hold, the quiesce acknowledge change and the merge fixes. `test_fault_mix_dense` joined the regression afterwards, and its 150 runs on the same seeds and builds gave 148 passed and 2 failed on the ordering-engine assertion `a_merge_done_expected` (small seed 1029, small_no_relaxed seed 1007). Both came from a failed line's stale record index that blocked the `GRANT_DATA` of the record's next owner, and both pass on the fixed RTL, where they run in CI. On the final RTL the whole regression, 600 runs of the four tests on seeds 1001 to 1050 and the three reduced builds, passed, in two parts (seeds 1001 to 1010 on 5 workers, 1011 to 1050 on 6 workers, 28 minutes in all) |
-| `make pnr` | `agl_csr` at the layout sizes: 5,079 cells, every net routed, no DRC violation, worst slack WC setup +533 ps, WC hold +14 ps, BC setup +968 ps, BC hold +34 ps, 100 minutes |
+| `make pnr` | revision 146954c at the layout sizes, one attempt per unit: the fabric engine passes (17,233 cells, every net routed, no DRC violation, worst slack WC setup +422.4 ps, WC hold +31.3 ps, BC setup +857.2 ps, BC hold +29.5 ps, 113 minutes). Merge (4,527 cells), ordering (6,270) and control (4,964) are routed with no DRC violation and meet hold at both corners, but fail setup at WC (-49.1, -420.1 and -68.2 ps) and BC (-24.4, -192.4 and -33.2 ps) on their input-to-output paths alone. The front end was stopped in detailed routing, the buffers stopped with an error in clock-tree synthesis on hold repair at the macro inputs, and the snoop unit and read engine were not run. Details are in Physical Layout |
 | `make gls` | netlist of the top at the layout sizes (86,408 cells, final RTL) in Icarus: all 17 control outputs known in every one of 205 sampled cycles from the fourth reset cycle on, when started from unknown state, and `test_incr_full_lines` and `test_read_behind_strict_write` pass through the home and reference models |
 | CI time | `.ci/run` on a fresh clone with an empty HOME took 45 minutes on this 8-core machine, with two unit layouts running beside it: lint and elaboration of the three builds, the 13 proof tasks (all PASS) beside the test builds, 205 test cases (all passed, in 6 minutes on 8 workers), coverage, and the mutants. The half-hour aim is missed, and no 2-core run has been timed |
 
@@ -154,13 +154,90 @@ The default build is several hundred thousand cells, far past one layout, so
 (`syn/pnr/config.mk`, with the unit's module as `AGL_UNIT`) and one SDC
 (`syn/pnr/constraints.sdc`). Every unit uses the same sizes: 8 write and read
 trackers, 16 line records, 16 B slots and an 8-entry AR queue, with merge and
-relaxed ordering built in. At these sizes every unit synthesizes to fewer than
-40,000 cells (`make pnr-synth`: front end 18,221, ordering 7,097, snoop
-19,878, read 23,615, fabric 13,077, buffers 1,309 with 19 macros, merge 3,428,
-control 4,996). Every unit port has a maximum delay of half the 2.604 ns cycle
-and a minimum delay of 130 ps, and a unit passes when every net is routed, the
-router reports no violation, and setup and hold slack are not negative at the
-WC and BC corners.
+relaxed ordering built in. Every unit port has a maximum delay of half the
+2.604 ns cycle and a minimum delay of 130 ps, and a unit passes when every net
+is routed, the router reports no violation, and setup and hold slack are not
+negative at the WC and BC corners. Each die is sized for 40% cell utilization,
+and the pins are placed on M4 and M5 at up to one per track.
+
+The figures of this section were taken on revision 146954c. Later changes to
+the ordering engine, merge engine, front end, read engine, control unit and
+top are not laid out. At that revision every unit synthesizes to fewer than
+40,000 cells, and besides the cell count `make pnr-synth` gives the port
+bits of each unit and the endpoints reached by a path from an input port to an
+output port, as listed below.
+
+| Unit | Cells | Port bits in, out | Input-to-output endpoints | Outputs reached, from the worst input |
+|---|---|---|---|---|
+| merge (`agl_merge`) | 3,428 | 587, 601 | 64 | `mwr_be_o` from `wmask_rdata_i` |
+| ordering (`agl_wr_order`) | 6,383 | 807, 745 | 515 | `dato_o` from `wbuf_rdata_i`, `dato_reserve_o`, `snp_query_eligible_o` and `snp_query_busy_o` from `snp_query_trk_i` |
+| control (`agl_csr`) | 4,904 | 220, 43 | 1 | quiesce bit of `cfg_o` from `quiesce_req_i` |
+| fabric (`agl_fab_engine`) | 13,077 | 1,411, 1,412 | 0 | |
+| front end (`agl_axi_front`) | 18,337 | 708, 805 | 42 | `order_stamp_o` from `s_axi_awvalid_i`, `wbuf_waddr_o` from `trk_idx_i`, `wbuf_we_o`, `trk_pop_o` and `rec_pop_o` from `trk_avail_i` |
+| snoop (`agl_snoop_hazard`) | 19,585 | 306, 208 | 22 | `grant_o`, `grant_valid_o`, `fail_valid_o`, `snp_drop_o`, `snp_force_o` and `snp_query_grant_o` from `retire_i`, `gdata_trk_o` and `gdata_live_o` from `dati_tag_i`, `line_ready_o` from `snp_valid_i` |
+| read (`agl_rd_engine`) | 23,774 | 1,371, 1,327 | 516 | `rbuf_wdata_o`, `rbuf_waddr_o` and `rbuf_we_o` from `dati_i` |
+| buffers (`agl_line_buffer`) | 1,309 with 19 macros | 1,930, 1,217 | 1 | `wbuf_ready_o` from `mwr_we_i` |
+
+An input-to-output path has no time left, because its two port delays add up
+to the whole cycle, so each of these endpoints fails setup in the layout
+whatever the placement. Only the fabric engine has none. Registering these
+outputs in the RTL, or giving such paths a port budget of their own in the
+SDC, would remove the failures. Neither has been done.
+
+The layout results are listed below. Each unit was run once (attempt 1) on two
+threads, and every figure comes from `make pnr`, its report check and the
+flow's logs. The placement count includes tap cells and the final count does
+not. Slack is the worst over all endpoints, in picoseconds, with the failing
+endpoints in parentheses, and memory is the peak of one flow step.
+
+| Unit | Die (um) | Cells placed, final | Unrouted nets, DRC | WC setup | WC hold | BC setup | BC hold | Flow time | Peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| merge | 40.8 x 40.8 | 4,772, 4,527 | 0, 0 | -49.1 (64) | +23.0 | -24.4 (64) | +42.3 | 57 min | 2.1 GB | fails setup |
+| ordering | 47.8 x 47.8 | 6,576, 6,270 | 0, 0 | -420.1 (515) | +30.2 | -192.4 (515) | +31.4 | 61 min | 2.7 GB | fails setup |
+| control | 42.3 x 42.3 | 5,244, 4,964 | 0, 0 | -68.2 (1) | +13.0 | -33.2 (1) | +28.4 | 36 min | 2.3 GB | fails setup |
+| fabric | 71.1 x 71.1 | 16,116, 17,233 | 0, 0 | +422.4 | +31.3 | +857.2 | +29.5 | 113 min | 5.3 GB | passes |
+| front end | 82.6 x 82.6 | 20,746, none | not checked | none | none | none | none | 63 min when stopped | 5.5 GB | stopped in detailed routing |
+| buffers | 118.8 x 118.8 | 6,996, none | not checked | none | none | none | none | 12 min | 0.6 GB | flow error in clock-tree synthesis |
+
+The failing endpoints of the merge, ordering and control runs are exactly as
+many as their input-to-output endpoints. Their worst paths are
+`wmask_rdata_i` to `mwr_be_o` (an inverter between two port buffers),
+`snp_query_trk_i` to `dato_reserve_o` (eleven gates) and `quiesce_req_i` to
+`cfg_o`. Every other endpoint meets setup and hold at both corners.
+
+The fabric engine, the one unit with no input-to-output path, passes. Its
+worst setup path runs from the snoop FIFO read pointer to `snp_o`. In detailed
+routing one M5 spacing violation between the `clk_i` pin and the
+`fab_reqw_o[50]` pin beside it on the bottom edge stayed through 23 router
+passes (about 17 minutes) before the router cleared it.
+
+The front end was stopped in its first detailed-routing pass when time ran
+out. After global routing, with no overflow, the flow reported -597.7 ps WC
+setup slack on its input-to-output paths (worst `order_stamp_o`). The buffers
+run ended with an error in clock-tree synthesis. Hold repair found 1,859
+endpoints with hold violations, the worst -187.9 ps at the write-data pins of
+the register-file macros, and stopped at the flow's limit on inserted buffers
+after 1,402 of them. Its input-to-output path (`mwr_we_i` to `wbuf_ready_o`)
+stood at -66.2 ps WC setup at that point. The snoop unit and read engine have
+not been laid out, for lack of time, and their input-to-output paths fail
+setup whatever the layout. The earlier figure for the control unit (+533 ps
+WC setup) is not reproduced at this revision.
+
+A small unit takes 36 to 61 minutes and the fabric engine took 113. In the
+merge run (57 minutes), detailed routing took 46 minutes, global routing 6
+minutes and every other step less than a minute. Each routing step starts with
+pin access, which took 5 and 7.5 minutes, and the router then needed four
+passes over 21 mm of wire. In the fabric run, pin access took 11 and 7.5
+minutes and the first four router passes 62 minutes over 94 mm of wire. Both
+costs follow the instance count and the wire length rather than the port
+count. The pins fill at most half of the edge slots (1,188 of 3,280 for the
+merge engine, 2,823 of 5,808 for the fabric engine), and repair_timing took at
+most four minutes in any step. Pin access cost 0.05 to 0.09 CPU seconds per
+instance in every run on this machine, the flow's own `gcd` example included.
+The machine was shared with other jobs at a load of 6 to 25 on 8 cores, and
+the router had 0.64 of a core on average in the merge run against 1.55 in the
+ordering run and 1.66 in the fabric run. No setting of the flow was changed
+for run time.
 
 ## Known issues
 
@@ -176,7 +253,7 @@ listed in the runners' known-issue lists.
 | quiesce acknowledge bound | section 9.1 of the specification bounds the acknowledge to 16 edges after the last drain event when no snoop arrives. The tests saw it at most 4 edges after a B or R beat, and the bound after a `COMP`, `CANCEL` or snoop response is reasoned, not measured. |
 | CI time | `.ci/run` took 45 minutes on this 8-core machine while two unit layouts ran beside it, over the half-hour aim. A 2-core machine has not been timed, and it may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
-| layout | LAYOUT_ROW |
+| layout | `make pnr` passes only for the fabric engine at revision 146954c. Every other unit has paths from an input port to an output port, and these fail setup under the half-cycle port budgets (merge -49.1 ps, ordering -420.1 ps and control -68.2 ps at WC, each otherwise clean, and the front end -597.7 ps after global routing). The buffers run stopped in clock-tree synthesis, where hold repair at the register-file macro data pins (worst -187.9 ps) reached the flow's buffer limit, so whether the buffers route is still unknown. The front end was stopped in detailed routing, and the snoop unit and read engine have not been laid out. Each unit is laid out alone, so paths between units and the top are not laid out, and the register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | one live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the reorder buffer delivery bound only at two trackers. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | the ordering engine's own proof and unit bench tie the grant carried by a snoop query to zero, a merge done that arrives after a drop is outside the ordering proof's environment (the merge engine excludes it, and simulation checks it), and the B-slot ring's free-plus-taken count is checked only in its proof, not by an assertion in the module. |
