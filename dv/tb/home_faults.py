@@ -142,17 +142,7 @@ class FaultRefModel(RefModel):
         return txn
 
     def on_r(self, rid, rdata, rresp, rlast, cycle, history):
-        queue = self.r_pending.get(rid)
-        if not queue:
-            return self._error(f"cycle {cycle}: R beat with ID {rid} and no read outstanding")
-        txn = queue[0]
-        beat = txn.beats_seen
-        txn.beats_seen += 1
-        last = beat == len(txn.beats) - 1
-        if bool(rlast) != last:
-            self._error(f"cycle {cycle}: {txn} beat {beat} RLAST={rlast}, expected {int(last)}")
-        if last:
-            queue.popleft()
+        txn, beat, last = self._take_r_beat(rid, rlast, cycle)
         plan = self.read_plan(txn)
         if rresp != plan.resp:
             return self._error(f"cycle {cycle}: {txn} beat {beat} RRESP={rresp}, expected {plan.resp}")
@@ -850,17 +840,8 @@ class DenseRefModel(RefModel):
         return txn
 
     def on_r(self, rid, rdata, rresp, rlast, cycle, history):
-        queue = self.r_pending.get(rid)
-        if not queue:
-            return self._error(f"cycle {cycle}: R beat with ID {rid} and no read outstanding")
-        txn = queue[0]
-        beat = txn.beats_seen
-        txn.beats_seen += 1
-        last = beat == len(txn.beats) - 1
-        if bool(rlast) != last:
-            self._error(f"cycle {cycle}: {txn} beat {beat} RLAST={rlast}, expected {int(last)}")
+        txn, beat, last = self._take_r_beat(rid, rlast, cycle)
         if last:
-            queue.popleft()
             self.read_done[txn.index] = cycle
         txn.values.append(rdata)
         if txn.rejected:

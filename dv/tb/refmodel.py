@@ -396,10 +396,11 @@ class RefModel:
                 break
         return txn
 
-    def on_r(self, rid, rdata, rresp, rlast, cycle, history):
+    def _take_r_beat(self, rid, rlast, cycle):
+        """Read and beat number of an R beat of this ID, with RLAST checked."""
         queue = self.r_pending.get(rid)
         if not queue:
-            return self._error(f"cycle {cycle}: R beat with ID {rid} and no read outstanding")
+            self._error(f"cycle {cycle}: R beat with ID {rid} and no read outstanding")
         txn = queue[0]
         beat = txn.beats_seen
         txn.beats_seen += 1
@@ -408,6 +409,10 @@ class RefModel:
             self._error(f"cycle {cycle}: {txn} beat {beat} RLAST={rlast}, expected {int(last)}")
         if last:
             queue.popleft()
+        return txn, beat, last
+
+    def on_r(self, rid, rdata, rresp, rlast, cycle, history):
+        txn, beat, last = self._take_r_beat(rid, rlast, cycle)
         if txn.rejected:
             if rresp != RESP_SLVERR or rdata != 0:
                 self._error(f"cycle {cycle}: rejected {txn} beat {beat} RRESP={rresp}, "
