@@ -585,21 +585,25 @@ class MixHome(FaultHome):
         return count
 
 
+def clear_written(dut):
+    """An APB write of CTRL.CONTAIN_CLEAR completes in this cycle."""
+    return bool(int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value)
+                and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) & ~3 == HDR["CTRL_OFFSET"]
+                and int(dut.apb_pwdata.value) & HDR["CTRL_CONTAIN_CLEAR_MASK"]
+                and int(dut.apb_pstrb.value) & 1)
+
+
 def watch_clears(env, clears):
     """Tell the model of each containment clear in the cycle its APB write completes.
 
     Every clear is appended to `clears` as (cycle, windows closed).
     """
     dut = env.dut
-    address = HDR["CTRL_OFFSET"]
-    bit = HDR["CTRL_CONTAIN_CLEAR_MASK"]
     sample = env._monitor
 
     def monitor():
         sample()
-        if (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value)
-                and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) & ~3 == address
-                and int(dut.apb_pwdata.value) & bit and int(dut.apb_pstrb.value) & 1):
+        if clear_written(dut):
             clears.append((env.cycle, env.ref.clear()))
 
     env._monitor = monitor

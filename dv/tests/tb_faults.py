@@ -15,7 +15,7 @@ from cocotbext.axi import AxiBurstType
 from env import NODE_ID, Env
 from home import REQ_READ, HomeConfig
 from home_faults import (HELD, LOG_TYPE, READ_KINDS, WINDOW_KINDS, WRITE_KINDS, DenseHome, DenseRefModel,
-                         MixHome, MixRefModel, watch_clears)
+                         MixHome, MixRefModel, clear_written, watch_clears)
 from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
 from tb_control import (ERR_ALL, ERR_BIT, ERR_TYPE, build_cfg_expected, field, offset, open_test,
@@ -915,17 +915,13 @@ def watch_dense_clears(env, clears, presented):
     The cycle of every clear followed by ARVALID in the next cycle goes to `presented`.
     """
     dut = env.dut
-    address = HDR["CTRL_OFFSET"]
-    bit = HDR["CTRL_CONTAIN_CLEAR_MASK"]
     sample = env._monitor
 
     def monitor():
         sample()
         if clears and clears[-1] == env.cycle - 1 and int(dut.s_axi_arvalid.value):
             presented.append(clears[-1])
-        if (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value)
-                and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) & ~3 == address
-                and int(dut.apb_pwdata.value) & bit and int(dut.apb_pstrb.value) & 1):
+        if clear_written(dut):
             env.ref.clear(env.cycle)
             clears.append(env.cycle)
 
