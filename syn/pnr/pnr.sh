@@ -25,7 +25,7 @@ flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" AGL_UNIT="$un
 if [[ $stage == synth ]]; then
   grep -m1 " cells$" "$work/reports/asap7/$unit/base/synth_stat.txt"
   "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr/through_paths.tcl" RUN_LOG_NAME_STEM=agl_through_paths >/dev/null
-  grep "^port bits\|^through" "$work/logs/asap7/$unit/base/agl_through_paths.log"
+  grep "^port bits\|^through\|^worst slack" "$work/logs/asap7/$unit/base/agl_through_paths.log"
   exit 0
 fi
 
