@@ -14,8 +14,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBurstType
 
 from env import NODE_ID, Env
-from home import (BRIDGE_RX_CREDITS, DATI_READ_DATA, OUTBOUND, REQ_GRANT_FULL, REQ_GRANT_PART, REQ_READ,
-                  SNP_CANCELLED, HomeConfig)
+from home import (BRIDGE_RX_CREDITS, DATI_READ_DATA, OUTBOUND, REQ_CANCEL, REQ_GRANT_FULL, REQ_GRANT_PART,
+                  REQ_READ, RSPA_ERROR, SNP_CANCELLED, SNP_RELEASED, Grant, HomeConfig)
 from home_faults import HELD, FaultHome, FaultRefModel
 from refmodel import BURST_INCR, LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
@@ -2272,3 +2272,555 @@ def quiet_outputs(dut, when):
     loud = [name for name in RESET_QUIET if int(getattr(dut, name).value) != 0]
     if loud:
         raise AssertionError(f"{when}: {loud} not low")
+
+
+# ============================================================================
+# Snoops and the last drain event under quiesce
+# ============================================================================
+
+# SNP arrival to SNP_RSP, while DAT.O and RSP.S have credits
+SNOOP_BOUND = 16
+# One tick every 16 cycles, so a withheld answer times out after 48 to 64 cycles
+DRAIN_PRESCALE = 15
+# Probe events that can end a drain condition. An SNP arrival is not one of them.
+DRAIN_EVENTS = ("w", "b", "r", "reqw", "reqr", "dato", "rsps")
+
+
+class PausedHome(FaultHome):
+    """Home that can leave REQ.W unread for a while, as a home holding the head of that lane may."""
+
+    def reset(self):
+        super().reset()
+        self.reqw_paused = False
+
+    def _process_reqw(self):
+        if not self.reqw_paused:
+            super()._process_reqw()
+
+
+class FabricLog:
+    """Fabric messages with their tags, one sample per edge.
+
+    It is started in the same step as a QuiesceProbe, so both number the edges alike.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.edge = 0
+        self.ack = []
+        self.snoops = []
+        self.answers = []
+        self.cancels = []
+        self.inbound = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.edge += 1
+            edge = self.edge
+            if not int(dut.rst_n.value):
+                self.ack.append(0)
+                continue
+            self.ack.append(int(dut.quiesce_ack.value))
+            if int(dut.snp_valid.value):
+                self.snoops.append((edge, int(dut.snp_stag.value), int(dut.snp_addr.value)))
+            if int(dut.rsps_valid.value):
+                self.answers.append((edge, int(dut.rsps_stag.value), int(dut.rsps_status.value)))
+            if int(dut.reqw_valid.value) and int(dut.reqw_op.value) == REQ_CANCEL:
+                self.cancels.append((edge, int(dut.reqw_tag.value), int(dut.reqw_addr.value)))
+            if int(dut.rspa_valid.value):
+                self.inbound.append((edge, "rspa", int(dut.rspa_op.value), int(dut.rspa_tag.value)))
+            if int(dut.rspc_valid.value):
+                self.inbound.append((edge, "rspc", int(dut.rspc_status.value), int(dut.rspc_tag.value)))
+            if int(dut.dati_valid.value):
+                self.inbound.append((edge, "dati", int(dut.dati_op.value), int(dut.dati_tag.value)))
+
+    def ack_at(self, edge):
+        return self.ack[edge - 1]
+
+    def answer_to(self, stag, after):
+        return next(((edge, status) for edge, seen, status in self.answers if seen == stag and edge > after),
+                    (None, None))
+
+    def arrival_of(self, stag, after):
+        return next((edge for edge, seen, _ in self.snoops if seen == stag and edge > after), None)
+
+
+async def quiesce_control(dut, home_class=FaultHome, max_cycles=40_000, **home):
+    cfg = HomeConfig(**home)
+    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+    ctl = Control(dut, seed, cfg, max_cycles)
+    env = ctl.env
+    if home_class is not FaultHome:
+        env.home = home_class(dut, env.ref, cfg, seed, NODE_ID, bool(env.merge_en), env.log)
+        env.home.trace = env.trace
+    await ctl.start()
+    dut.quiesce_req.value = 0
+    bench = QuiesceBench(ctl)
+    log = FabricLog(dut)
+    return ctl, bench, log
+
+
+async def raise_request(bench, source):
+    """Raise the request and return its edge R."""
+    probe = bench.probe
+    await after_sample(bench.dut)
+    await bench.request(source, 1)
+    await bench.ctl.until(lambda: probe.level(probe.edge), 20, "quiesce request sampled")
+    return probe.episodes()[-1][0]
+
+
+def send_snoop(home, line):
+    """Snoop a line from the home, whether or not the home holds it granted, and return the snoop tag."""
+    state = home.line(line)
+    check(state.snoop is None, f"line 0x{line:x} already has a snoop outstanding")
+    grant = state.grant
+    if grant is None or grant.state != "granted":
+        grant = Grant(0, REQ_GRANT_FULL, home.now)
+    home._snoop(line, grant, "test")
+    check(state.snoop is not None, f"no snoop tag free for line 0x{line:x}")
+    return state.snoop.stag
+
+
+async def snoop_lines(ctl, log, lines, what):
+    """Snoop every line at once and return (line, arrival, answer, status) of each."""
+    start = log.edge
+    stags = [send_snoop(ctl.home, line) for line in lines]
+    await ctl.until(lambda: all(log.answer_to(stag, start)[0] is not None for stag in stags), 100,
+                    f"{what}: answers to {len(stags)} snoops")
+    found = []
+    for line, stag in zip(lines, stags):
+        arrival = log.arrival_of(stag, start)
+        answer, status = log.answer_to(stag, arrival)
+        found.append((line, arrival, answer, status))
+    return found
+
+
+def check_quiesced_snoops(bench, log, found, what):
+    """Section 9.1 answers are RELEASED and the acknowledge stays high, within the bound of section 6."""
+    for line, arrival, answer, status in found:
+        name = f"{what}: snoop of line 0x{line:x} at edge {arrival}"
+        bench.note(answer is not None, f"{name} never answered")
+        if answer is None:
+            continue
+        bench.note(status == SNP_RELEASED, f"{name} answered CANCELLED while quiesce_ack_o was high")
+        bench.note(answer - arrival <= SNOOP_BOUND,
+                   f"{name} answered after {answer - arrival} cycles, over {SNOOP_BOUND}")
+        low = [edge for edge in range(arrival, answer + 1) if not log.ack_at(edge)]
+        bench.note(not low, f"{name} answered at edge {answer}, quiesce_ack_o sampled low at edge {low[:1]}")
+        bench.ctl.env.log.info("%s: answered %s after %d cycles", name,
+                               "RELEASED" if status == SNP_RELEASED else "CANCELLED", answer - arrival)
+
+
+def ack_episode(bench, log, rise, drop, what):
+    """Check one request's acknowledge and return the edge it rose at and the last drain event before it."""
+    probe = bench.probe
+    samples = min(len(probe.ack), len(log.ack))
+    check(samples and probe.ack[:samples] == log.ack[:samples],
+          "the fabric log and the quiesce probe number their edges apart")
+    end = drop if drop is not None else samples
+    high = [edge for edge in range(rise, end + 1) if log.ack_at(edge)]
+    if not high:
+        bench.note(False, f"{what}: no acknowledge between R={rise} and D={drop}")
+        return None, None
+    risen = high[0] - 1
+    bench.note(risen >= rise + ACK_EARLIEST, f"{what}: acknowledge rose at edge {risen}, R={rise}")
+    gaps = [edge for edge in range(high[0], end + 1) if not log.ack_at(edge)]
+    bench.note(not gaps, f"{what}: acknowledge sampled low at edge {gaps[:1]} while requested, D={drop}")
+    if drop is not None:
+        bench.note(not log.ack_at(drop + 1), f"{what}: acknowledge still sampled high at D+1={drop + 1}")
+
+    # Every snoop sampled before the rise is answered before it
+    for arrival, stag, _ in log.snoops:
+        if arrival < risen:
+            answer, _ = log.answer_to(stag, arrival)
+            bench.note(answer is not None and answer < risen,
+                       f"{what}: snoop of edge {arrival} answered at edge {answer}, acknowledge rose at {risen}")
+
+    # No later than 16 edges after the last drain event
+    edges = [edge for name in DRAIN_EVENTS for edge in probe.events[name] if edge <= risen]
+    edges += [edge for edge, *_ in log.inbound if edge <= risen]
+    last = max(edges + [0])
+    bench.note(risen <= max(last + ACK_AFTER_DRAIN, rise + ACK_EARLIEST),
+               f"{what}: acknowledge rose at edge {risen}, {risen - last} edges after the last drain event")
+    return risen, last
+
+
+@cocotb.test()
+async def test_snoop_while_quiesced(dut):
+    ctl, bench, log = await quiesce_control(dut, PausedHome, snoop_bound=SNOOP_BOUND,
+                                            enforce_snoop_bound=True, **FAST_HOME)
+    home = ctl.home
+    base = 0x0000_1500_0000
+    for round_index, source in enumerate(("pin", "register")):
+        region = base + round_index * 0x10_0000
+        what = f"{source} request"
+
+        # Traffic that ends before the request
+        done_addr = region + 0x4000
+        events = [ctl.write_nowait(done_addr + index * LINE_BYTES, awid=3) for index in range(4)]
+        events += [ctl.read_nowait(done_addr + index * LINE_BYTES, arid=3) for index in range(4)]
+        for event in events:
+            check(await ctl.wait_resp(event) == RESP_OKAY, f"{what}: traffic before the request")
+
+        # A failing head and a granted younger strict line, which containment cancels
+        failed_addr = region
+        cancelled_addr = region + 0x1000
+        failed_line = line_of(failed_addr)
+        cancelled_line = line_of(cancelled_addr)
+        home.inject(failed_line, "hold_error")
+        ctl.ref.plan_write(failed_addr)
+        ctl.ref.plan_write(cancelled_addr)
+        failing = ctl.write_nowait(failed_addr, awid=1)
+        cancelled = ctl.write_nowait(cancelled_addr, awid=2)
+        await ctl.until(lambda: ctl.granted(cancelled_line) and home.held, 300,
+                        f"{what}: grant of the younger line and the withheld ERROR")
+
+        # The home leaves REQ.W unread, so it still holds the line granted after its CANCEL left
+        home.reqw_paused = True
+        rise = await raise_request(bench, source)
+        home.release()
+        check(await ctl.wait_resp(failing) == RESP_SLVERR, f"{what}: failing strict write")
+        check(await ctl.wait_resp(cancelled) == RESP_SLVERR, f"{what}: contained strict write")
+        await ctl.until(lambda: int(dut.quiesce_ack.value), 500, f"{what}: quiesce_ack")
+        await ctl.cycles(2)
+        cancels = [edge for edge, _, line in log.cancels if line == cancelled_line]
+        check(len(cancels) == 1, f"{what}: {len(cancels)} CANCEL messages for the contained line")
+        check(ctl.granted(cancelled_line), f"{what}: the home took the CANCEL while REQ.W was paused")
+
+        # Snoops while acknowledged: the line the home still holds granted, the line that got
+        # ERROR, a line whose grant ended with its COMP, and a line never requested. A home that
+        # keeps section 3.6 sends only the first, and the others check the answer that section 6
+        # gives when no grant is held.
+        never_line = line_of(region + 0x8000)
+        lines = [cancelled_line, failed_line, line_of(done_addr), never_line]
+        found = await snoop_lines(ctl, log, lines, what)
+        await ctl.cycles(10)
+        found += await snoop_lines(ctl, log, list(reversed(lines)), f"{what}, second batch")
+        check_quiesced_snoops(bench, log, found, what)
+
+        # The home takes the CANCEL, which ends the grant that RELEASED left live
+        home.reqw_paused = False
+        await ctl.until(lambda: not ctl.granted(cancelled_line), 50, f"{what}: CANCEL taken by the home")
+        await ctl.cycles(20)
+
+        # Drop, then the acknowledge rules of the whole request
+        drop = await drop_request(bench, source, rise)
+        await ctl.cycles(4)
+        risen, last = ack_episode(bench, log, rise, drop, what)
+        if risen is not None:
+            bench.note(cancels[0] <= risen, f"{what}: acknowledge rose at edge {risen}, before the CANCEL "
+                                            f"left at edge {cancels[0]}")
+            ctl.env.log.info("%s: R=%d, CANCEL at edge %d, acknowledge rose at edge %d, %d edges after the "
+                             "last drain event at edge %d, D=%d", what, rise, cancels[0], risen, risen - last,
+                             last, drop)
+
+        # Traffic again, the contained line included
+        await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+        await ctl.write_reg("ERR_STATUS", ERR_ALL)
+        check(await ctl.write_line(cancelled_addr, awid=2) == RESP_OKAY, f"{what}: write after the drop")
+        check(await ctl.read_line(failed_addr, arid=2) == RESP_OKAY, f"{what}: read after the drop")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_quiesce_ack_after_fabric_events(dut):
+    ctl, bench, log = await quiesce_control(dut, snoop_bound=SNOOP_BOUND, enforce_snoop_bound=True,
+                                            **FAST_HOME)
+    home = ctl.home
+    await ctl.write_reg("TIMEOUT", DRAIN_PRESCALE)
+    base = 0x0000_1600_0000
+    measured = []
+    episode = 0
+    for source in ("pin", "register"):
+        for kind in ("COMP", "CANCEL", "SNP_RSP"):
+            addr = base + episode * 0x1000
+            line = line_of(addr)
+            awid = 0x20 + episode
+            episode += 1
+            what = f"{source} request, last drain event {kind}"
+
+            # A late COMP ends a committed line's orphan record, and a late GRANT is answered by
+            # CANCEL. With a snoop in the cycle of that GRANT, the snoop answer comes last.
+            if kind == "COMP":
+                home.inject(line, "hold_comp")
+                ctl.ref.plan_write(addr, RESP_SLVERR, commit=True, complete=False)
+            else:
+                home.inject(line, "hold")
+                ctl.ref.plan_write(addr, RESP_SLVERR, commit=False)
+            write = ctl.write_nowait(addr, awid=awid)
+            check(await ctl.wait_resp(write, 1_000) == RESP_SLVERR, f"{what}: B after the timeout")
+            rise = await raise_request(bench, source)
+
+            # The orphan waits for its late answer, so no acknowledge yet
+            await ctl.cycles(60)
+            check(not any(log.ack_at(edge) for edge in range(rise, log.edge + 1)),
+                  f"{what}: acknowledge while the orphan record waits for its late answer")
+            if kind == "SNP_RSP":
+                home.cfg.cancel_snoop_lines.add(line)
+            released = log.edge
+            sent = home.release()
+            check(sent == int(kind == "COMP"), f"{what}: {sent} withheld messages sent")
+            await ctl.until(lambda: int(dut.quiesce_ack.value), 200, f"{what}: quiesce_ack")
+            await ctl.cycles(10)
+
+            # The named event
+            status = None
+            if kind == "COMP":
+                tag = home.commit_of(line)[0]["tag"]
+                edges = [edge for edge, lane, _, seen in log.inbound
+                         if lane == "rspc" and seen == tag and edge > released]
+            elif kind == "CANCEL":
+                edges = [edge for edge, _, seen in log.cancels if seen == line and edge > released]
+            else:
+                answers = [(edge, answer) for edge, _, answer in log.answers if edge > released]
+                edges = [edge for edge, _ in answers]
+                status = answers[0][1] if answers else None
+            check(len(edges) == 1, f"{what}: {len(edges)} {kind} messages after the release")
+            event = edges[0]
+
+            drop = await drop_request(bench, source, rise)
+            await ctl.cycles(4)
+            risen, last = ack_episode(bench, log, rise, drop, what)
+            if risen is not None:
+                bench.note(last == event, f"{what}: the last drain event was at edge {last}, "
+                                          f"the {kind} at edge {event}")
+                bench.note(event <= risen <= event + ACK_AFTER_DRAIN,
+                           f"{what}: acknowledge rose at edge {risen}, the {kind} was at edge {event}")
+                measured.append((what, risen - event))
+                ctl.env.log.info("%s: R=%d, %s at edge %d, acknowledge rose at edge %d (%d edges after), D=%d",
+                                 what, rise, kind, event, risen, risen - event, drop)
+
+            # Outcome of the late answer
+            if kind == "COMP":
+                check(await ctl.status("CONTAIN_OPEN") == 0, f"{what}: a committed line opened containment")
+                await ctl.expect_log("TIMEOUT", awid, home.commit_of(line)[0]["tag"], addr)
+            else:
+                if status == SNP_CANCELLED:
+                    check(not [seen for _, _, seen in log.cancels if seen == line],
+                          f"{what}: CANCEL sent after CANCELLED")
+                    ctl.ref.drop(line, "CANCELLED", ctl.env.cycle)
+                ctl.env.log.info("%s: snoop answer %s", what,
+                                 {None: "none", SNP_RELEASED: "RELEASED", SNP_CANCELLED: "CANCELLED"}[status])
+                check(await ctl.status("CONTAIN_OPEN") == 1, f"{what}: a timed-out request opened no window")
+                await ctl.expect_log("TIMEOUT", awid, home.tag_of(line), addr)
+                await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
+            await ctl.write_reg("ERR_STATUS", ERR_ALL)
+            check(await ctl.write_line(addr, awid=awid) == RESP_OKAY, f"{what}: same-line write afterwards")
+
+    ctl.env.log.info("acknowledge rise after the last drain event, in edges: %s",
+                     ", ".join(f"{what} {count}" for what, count in measured))
+    await bench.finish()
+
+
+# ============================================================================
+# Error status and error log races
+# ============================================================================
+
+# Edges from a withheld message reaching the port to the completing edge of the APB write
+RACE_OFFSETS = range(-3, 13)
+# Error log depth (section 8.1)
+LOG_ENTRIES = 8
+
+
+async def race(ctl, bench, log, lane, address, value, lead):
+    """Send the one withheld message, and complete an APB write `lead` edges after it reaches the port.
+
+    A message released just after sample k reaches the port at edge k+1, and a write queued just
+    after sample k completes at edge k+2. Returns the offset as measured at the ports.
+    """
+    probe = bench.probe
+    await after_sample(ctl.dut)
+    start = probe.edge
+    release_at = start + 2 + max(0, -lead)
+    steps = sorted([(release_at, "release"), (release_at - 1 + lead, "write")])
+    for when, action in steps:
+        while probe.edge < when:
+            await after_sample(ctl.dut)
+        if action == "release":
+            check(ctl.home.release() == 1, "not exactly one withheld message to send")
+        else:
+            ctl.env.apb.write_nowait(address, value)
+    await ctl.env.apb.wait()
+    await ctl.cycles(2)
+    arrival = next((edge for edge, seen, *_ in log.inbound if seen == lane and edge > start), None)
+    check(arrival is not None, f"the withheld {lane} message did not reach the port")
+    measured = probe.events["apb"][-1] - arrival
+    if measured != lead:
+        ctl.env.log.warning("APB write %d edges after the %s message, %d intended", measured, lane, lead)
+    return measured
+
+
+def one_switch(bench, outcomes, before, after, what):
+    """Outcomes ordered by offset start at `before`, end at `after`, and change exactly once."""
+    ordered = [outcomes[key] for key in sorted(outcomes)]
+    changes = [(key, outcomes[key]) for key, previous in zip(sorted(outcomes)[1:], ordered)
+               if outcomes[key] != previous]
+    table = ", ".join(f"{key}:{outcomes[key]}" for key in sorted(outcomes))
+    bench.note(ordered[0] == before and ordered[-1] == after and len(changes) == 1,
+               f"{what}: expected one change from {before} to {after}, offsets gave {table}")
+    bench.ctl.env.log.info("%s by offset: %s", what, table)
+
+
+async def withheld_read_error(ctl, addr, arid):
+    """A read whose ERROR the home withholds until released."""
+    home = ctl.home
+    home.inject(line_of(addr), "hold_error", read=True)
+    ctl.ref.plan_read(addr, RESP_SLVERR, "zero")
+    event = ctl.read_nowait(addr, arid=arid)
+    await ctl.until(lambda: len(home.held) == 1, 300, f"withheld ERROR for read 0x{addr:x}")
+    return event
+
+
+def log_entry(kind, axi_id, tag, addr):
+    return {"valid": 1, "type": ERR_TYPE[kind], "id": axi_id, "tag": tag, "addr": addr & ~(LINE_BYTES - 1)}
+
+
+async def fill_log(ctl, log, base):
+    """Fill an empty error log with read errors, and return its entries, oldest first."""
+    home = ctl.home
+    start = log.edge
+    addrs = [base + index * 0x1000 for index in range(LOG_ENTRIES)]
+    events = []
+    for index, addr in enumerate(addrs):
+        home.inject(line_of(addr), "error", read=True)
+        ctl.ref.plan_read(addr, RESP_SLVERR, "zero")
+        events.append(ctl.read_nowait(addr, arid=index))
+    for event in events:
+        check(await ctl.wait_resp(event) == RESP_SLVERR, "read error filling the log")
+    await ctl.cycles(10)
+    by_tag = {home.tag_of(line_of(addr), read=True): (index, addr) for index, addr in enumerate(addrs)}
+    order = [tag for edge, lane, op, tag in log.inbound
+             if edge > start and lane == "rspa" and op == RSPA_ERROR and tag in by_tag]
+    check(sorted(order) == sorted(by_tag), f"ERROR tags {order} at the port, READ tags {sorted(by_tag)}")
+    await ctl.expect("ERR_LOG_COUNT", LOG_ENTRIES)
+    return [log_entry("FABRIC", by_tag[tag][0], tag, by_tag[tag][1]) for tag in order]
+
+
+async def pop_all(ctl):
+    count = await ctl.read_reg("ERR_LOG_COUNT")
+    entries = [await ctl.pop_log() for _ in range(count)]
+    await ctl.expect("ERR_LOG_COUNT", 0)
+    return count, entries
+
+
+@cocotb.test()
+async def test_status_clear_race(dut):
+    ctl, bench, log = await quiesce_control(dut, max_cycles=60_000, **FAST_HOME)
+    home = ctl.home
+    home.error_delay = (3, 3)
+    await ctl.write_reg("IRQ_ENABLE", ERR_ALL)
+    status_reg = offset("ERR_STATUS")
+    fabric = ERR_BIT["FABRIC"]
+    overflow = ERR_BIT["LOG_OVERFLOW"]
+    base = 0x0000_1700_0000
+
+    # W1C of FABRIC swept across the ERROR that sets it
+    outcomes = {}
+    for index, lead in enumerate(RACE_OFFSETS):
+        addr = base + index * 0x1000
+        what = f"FABRIC cleared {lead} edges after the ERROR"
+        event = await withheld_read_error(ctl, addr, arid=0x10 + index)
+        measured = await race(ctl, bench, log, "rspa", status_reg, fabric, lead)
+        check(await ctl.wait_resp(event) == RESP_SLVERR, f"{what}: read that got ERROR")
+        await ctl.cycles(10)
+        status = await ctl.read_reg("ERR_STATUS")
+        bench.note(status & ~fabric == 0, f"{what}: ERR_STATUS 0x{status:02x}")
+        bench.note(ctl.irq() == int(status != 0), f"{what}: irq_o {ctl.irq()} with ERR_STATUS 0x{status:02x}")
+
+        # The entry is pushed whatever the write
+        count, entries = await pop_all(ctl)
+        want = log_entry("FABRIC", 0x10 + index, home.tag_of(line_of(addr), read=True), addr)
+        bench.note(count == 1 and entries == [want],
+                   f"{what}: log held {[fmt(entry) for entry in entries]}, expected {fmt(want)}")
+        outcomes[measured] = "set" if status & fabric else "clear"
+        await ctl.write_reg("ERR_STATUS", ERR_ALL)
+    one_switch(bench, outcomes, "set", "clear", "FABRIC after its own clear")
+
+    # W1C of every other bit, LOG_OVERFLOW among them, swept across an ERROR that meets a full log
+    fill = await fill_log(ctl, log, base + 0x10_0000)
+    await ctl.write_reg("ERR_STATUS", ERR_ALL)
+    outcomes = {}
+    for index, lead in enumerate(RACE_OFFSETS):
+        addr = base + 0x20_0000 + index * 0x1000
+        what = f"bits other than FABRIC cleared {lead} edges after the ERROR"
+        event = await withheld_read_error(ctl, addr, arid=0x30 + index)
+        measured = await race(ctl, bench, log, "rspa", status_reg, ERR_ALL & ~fabric, lead)
+        check(await ctl.wait_resp(event) == RESP_SLVERR, f"{what}: read that got ERROR")
+        await ctl.cycles(10)
+        status = await ctl.read_reg("ERR_STATUS")
+        bench.note(status & fabric, f"{what}: FABRIC lost, ERR_STATUS 0x{status:02x}")
+        bench.note(status & ~(fabric | overflow) == 0, f"{what}: ERR_STATUS 0x{status:02x}")
+        bench.note(ctl.irq() == 1, f"{what}: irq_o low with ERR_STATUS 0x{status:02x}")
+        count = await ctl.read_reg("ERR_LOG_COUNT")
+        bench.note(count == LOG_ENTRIES, f"{what}: ERR_LOG_COUNT {count} with a full log")
+        outcomes[measured] = "set" if status & overflow else "clear"
+        await ctl.write_reg("ERR_STATUS", ERR_ALL)
+    one_switch(bench, outcomes, "set", "clear", "LOG_OVERFLOW after its own clear")
+
+    # The full log kept its first entries
+    count, entries = await pop_all(ctl)
+    bench.note(count == LOG_ENTRIES and entries == fill,
+               f"log held {[fmt(entry) for entry in entries]}, expected {[fmt(entry) for entry in fill]}")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_err_log_push_pop_full(dut):
+    ctl, bench, log = await quiesce_control(dut, max_cycles=150_000, **FAST_HOME)
+    home = ctl.home
+    home.error_delay = (3, 3)
+    pop_reg = offset("ERR_LOG_POP")
+    overflow = ERR_BIT["LOG_OVERFLOW"]
+    base = 0x0000_1800_0000
+    point = 0
+
+    # One kind of event per lane: ERROR on RSP.A, COMP with error on RSP.C, poison on DAT.I
+    for kind, lane, log_type in (("read ERROR", "rspa", "FABRIC"), ("COMP error", "rspc", "FABRIC"),
+                                 ("poisoned READ_DATA", "dati", "POISON")):
+        outcomes = {}
+        for lead in RACE_OFFSETS:
+            region = base + point * 0x10_0000
+            point += 1
+            what = f"pop {lead} edges after a {kind} into a full log"
+            fill = await fill_log(ctl, log, region)
+
+            # The event, withheld at the home
+            addr = region + 0x8000
+            line = line_of(addr)
+            axi_id = 0x40 + point % 0x40
+            if lane == "rspc":
+                home.inject(line, "hold_comp_error")
+                ctl.ref.plan_write(addr, RESP_SLVERR, commit=True)
+                event = ctl.write_nowait(addr, awid=axi_id)
+            else:
+                home.inject(line, "hold_error" if lane == "rspa" else "hold_poison", read=True)
+                ctl.ref.plan_read(addr, RESP_SLVERR, "zero" if lane == "rspa" else "home")
+                event = ctl.read_nowait(addr, arid=axi_id)
+            await ctl.until(lambda: len(home.held) == 1, 300, f"{what}: withheld message")
+
+            measured = await race(ctl, bench, log, lane, pop_reg, 1, lead)
+            check(await ctl.wait_resp(event) == RESP_SLVERR, f"{what}: transfer of the event")
+            await ctl.cycles(10)
+            tag = home.commit_of(line)[0]["tag"] if lane == "rspc" else home.tag_of(line, read=True)
+            new = log_entry(log_type, axi_id, tag, addr)
+            status = await ctl.read_reg("ERR_STATUS")
+            count, entries = await pop_all(ctl)
+
+            # Pushed after the pop, or dropped by the full log before it
+            seen = (count, entries, status & overflow)
+            if seen == (LOG_ENTRIES, fill[1:] + [new], 0):
+                outcomes[measured] = "pushed"
+            elif seen == (LOG_ENTRIES - 1, fill[1:], overflow):
+                outcomes[measured] = "dropped"
+            else:
+                outcomes[measured] = "neither"
+                bench.note(False, f"{what}: count {count}, LOG_OVERFLOW {int(bool(status & overflow))}, "
+                                  f"log {[fmt(entry) for entry in entries]}, first entries "
+                                  f"{[fmt(entry) for entry in fill]}, new {fmt(new)}")
+            bench.note(status & ERR_BIT[log_type], f"{what}: ERR_STATUS 0x{status:02x} lacks {log_type}")
+            await ctl.write_reg("ERR_STATUS", ERR_ALL)
+        one_switch(bench, outcomes, "pushed", "dropped", f"{kind} against a pop of a full log")
+    await bench.finish()

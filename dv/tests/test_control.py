@@ -59,6 +59,10 @@ CASES = (
        ("test_errors_under_traffic", "default", 37),
        ("test_link_up_waits_for_peer", "small", 38),
        ("test_read_timeout_stays_dead", "small", 39)]
+    + [("test_snoop_while_quiesced", "small", 81),
+       ("test_quiesce_ack_after_fabric_events", "small", 82),
+       ("test_status_clear_race", "small", 83),
+       ("test_err_log_push_pop_full", "small", 84)]
 )
 
 # Failing cases accepted for now, each with its reason
