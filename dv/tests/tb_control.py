@@ -2602,8 +2602,9 @@ async def test_quiesce_ack_after_fabric_events(dut):
                     check(not [seen for _, _, seen in log.cancels if seen == line],
                           f"{what}: CANCEL sent after CANCELLED")
                     ctl.ref.drop(line, "CANCELLED", ctl.env.cycle)
-                ctl.env.log.info("%s: snoop answer %s", what,
-                                 {None: "none", SNP_RELEASED: "RELEASED", SNP_CANCELLED: "CANCELLED"}[status])
+                if kind == "SNP_RSP":
+                    ctl.env.log.info("%s: snoop answer %s", what,
+                                     "CANCELLED" if status == SNP_CANCELLED else "RELEASED")
                 check(await ctl.status("CONTAIN_OPEN") == 1, f"{what}: a timed-out request opened no window")
                 await ctl.expect_log("TIMEOUT", awid, home.tag_of(line), addr)
                 await ctl.write_reg("CTRL", HDR["CTRL_CONTAIN_CLEAR_MASK"])
@@ -2629,13 +2630,13 @@ async def race(ctl, bench, log, lane, address, value, lead):
     """Send the one withheld message, and complete an APB write `lead` edges after it reaches the port.
 
     A message released just after sample k reaches the port at edge k+1, and a write queued just
-    after sample k completes at edge k+2. Returns the offset as measured at the ports.
+    after sample k completes at edge k+3. Returns the offset as measured at the ports.
     """
     probe = bench.probe
     await after_sample(ctl.dut)
     start = probe.edge
-    release_at = start + 2 + max(0, -lead)
-    steps = sorted([(release_at, "release"), (release_at - 1 + lead, "write")])
+    release_at = start + 3 + max(0, -lead)
+    steps = sorted([(release_at, "release"), (release_at - 2 + lead, "write")])
     for when, action in steps:
         while probe.edge < when:
             await after_sample(ctl.dut)
