@@ -1073,6 +1073,11 @@ SCRATCH         31:0    DATA             free for software
 The ERR_LOG_INFO and ERR_LOG_ADDR registers show the oldest entry. ``irq_o``
 is high while any ERR_STATUS bit and its IRQ_ENABLE bit are both set.
 
+An error that sets an ERR_STATUS bit in the cycle of a write that clears the
+same bit leaves the bit set. An ERR_LOG_POP write in the cycle that a new
+entry reaches a full log frees a place first, so the new entry is kept and
+LOG_OVERFLOW is not set.
+
 11. Performance Targets
 =======================
 
