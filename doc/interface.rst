@@ -1406,6 +1406,7 @@ test_read_after_contain_clear          reads after the clear with no new strict 
 test_read_waits_across_two_windows     a read stamped in a window waits at the gate while the window clears and a second opens                SLVERR
 test_read_waits_across_two_clears      a read stamped in a window waits at the gate while two windows open and clear                          SLVERR, and reads accepted after the last clear proceed
 test_read_waits_across_sequence_wrap   a read with stamp T cannot leave the AR queue (read trackers full, RREADY low) while strict AWs follow   AWs up to number T+2^14 accepted, none after until the read leaves, the read returns OKAY
+test_long_open_window                  a strict write gets ``ERROR`` and its window, with first number F, stays open while strict AWs follow  AWs up to number F+2^14-1 accepted, none after until cycle m+4 of a clear in cycle m
 test_fixed_write_then_read             FIXED write then a read                                                                                B SLVERR, the read completes
 test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change nothing
 test_reset_skew_credits                the peer leaves reset cycles before or after the bridge                                                every lane gets its full credits

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge
 
 from env import FIRE_AW, FIRE_R
 from home import REQ_READ, RSPA_ERROR
-from home_faults import MixRefModel, watch_clears
+from home_faults import MixRefModel, clear_written, watch_clears
 from refmodel import Containment, LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
 from tb_control import FAST_HOME, build_cfg_expected, check, line_of, open_test
@@ -723,4 +723,155 @@ async def test_read_held_past_clear_relaxed_fail(dut):
     await clear(ctl, 1)
     check(await ctl.write_line(strict_addr, awid=2) == RESP_OKAY, "strict write 2 to line 0")
     check(await ctl.read_line(strict_addr, arid=4) == RESP_OKAY, "read of line 0 after strict write 2")
+    await finish(ctl)
+
+
+# ============================================================================
+# Window held open across 2^14 strict AWs
+# ============================================================================
+
+# Cycles for which the AWs offered past the hold must stay held
+WINDOW_HELD_CYCLES = 2_000
+
+# A window cleared in cycle m holds AWREADY low up to cycle m+3
+RELEASE_AFTER_CLEAR = 4
+
+# AWREADY is a flop set from the room of the cycle before, so a stall within this many
+# cycles of a nearly full B slot pool or of a W beat still owed is not laid on the hold
+ROOM_CYCLES = 4
+
+
+class AwProbe:
+    """Falling-edge record of the AW channel and of clears, with the test's own strict count."""
+
+    def __init__(self, ctl):
+        self.dut = ctl.dut
+        self.relaxed_en = bool(ctl.env.relaxed_en)
+        self.strict = 0
+        self.handshakes = []
+        self.cycles = {}
+        self.clears = []
+        ctl.watch.checks.append(self.sample)
+
+    def sample(self, watch):
+        dut = self.dut
+        valid = int(dut.s_axi_awvalid.value)
+        ready = int(dut.s_axi_awready.value)
+        count = watch.count
+        self.cycles[watch.cycle] = (valid, ready, self.strict, count["aw"] - count["b"], count["aw"] - count["w"])
+        if valid and ready:
+            number = None
+            if not (self.relaxed_en and int(dut.s_axi_awuser.value) & 1):
+                self.strict += 1
+                number = self.strict
+            self.handshakes.append((watch.cycle, number))
+        if clear_written(dut):
+            self.clears.append(watch.cycle)
+
+    def stalls_with_room(self, below, b_slots):
+        """AW stall cycles before strict number `below` with B slots free and no W beat owed."""
+        stalls, excused = [], 0
+        for cycle, (valid, ready, strict, _, _) in self.cycles.items():
+            if not valid or ready or strict >= below:
+                continue
+            recent = [self.cycles.get(earlier) for earlier in range(cycle - ROOM_CYCLES, cycle + 1)]
+            if all(entry is not None and entry[3] < b_slots - 1 and entry[4] <= 1 for entry in recent):
+                stalls.append(cycle)
+            else:
+                excused += 1
+        return stalls, excused
+
+
+@cocotb.test()
+async def test_long_open_window(dut):
+    # Rule tested: a window with first number F admits the strict AWs numbered up to F+2^14-1,
+    # holds every later AW of either class while it stays open, and a clear in cycle m lets
+    # AWREADY rise in cycle m+4. The numbers are counted at the AW port by the test itself.
+    ctl = await review_test(dut, max_cycles=60_000)
+    env = ctl.env
+    ref = ctl.ref
+    base = 0x0000_0E00_0000
+    bulk_base = 0x0001_4000_0000
+    _, params = build_cfg_expected()
+    probe = AwProbe(ctl)
+
+    # Strict write 1 commits, strict write 2 gets ERROR and opens the window at its own number
+    check(await ctl.write_line(base, awid=2) == RESP_OKAY, "strict write 1")
+    failing = await fail_strict(ctl, base + PAGE)
+    check(await ctl.wait_resp(failing, what="B of strict write 2") == RESP_SLVERR, "strict write 2 with ERROR")
+    first = probe.strict
+    check(first == 2, f"{first} strict AWs counted before the window, the case needs 2")
+    await window_open(ctl)
+    check(ref.contain.open_windows()[0].first == first, f"the model opened {ref.contain.open_windows()}")
+    hold_point = first + SEQ_HOLD - 1
+
+    # Strict AWs numbered 3 to F+2^14-1 in flight, then AWs offered past them, a relaxed one first
+    # where the build honours AWUSER. The AXI master warns of a deprecated field on every write.
+    pending = deque()
+    with warnings.catch_warnings():
+        warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\.axi")
+        for index in range(hold_point - first):
+            while len(pending) >= BULK_WINDOW:
+                seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a write in the window")
+                check(seen == RESP_SLVERR, f"strict write in the open window: BRESP {seen}")
+            pending.append(ctl.write_nowait(bulk_base + index * LINE_BYTES, awid=index % 8))
+        held = []
+        for index in range(HELD_OFFERS):
+            addr = bulk_base + (hold_point - first + index) * LINE_BYTES
+            relaxed = bool(env.relaxed_en) and index == 0
+            held.append((ctl.write_nowait(addr, awid=index % 8, relaxed=relaxed), addr, relaxed))
+        while pending:
+            seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a write in the window")
+            check(seen == RESP_SLVERR, f"strict write in the open window: BRESP {seen}")
+        await ctl.cycles(20)
+
+        # The last AW accepted is strict number F+2^14-1, and no stall came earlier with room
+        accepted = len(probe.handshakes)
+        check(probe.strict == hold_point and probe.handshakes[-1][1] == hold_point,
+              f"{probe.strict} strict AWs accepted, the last one numbered {probe.handshakes[-1][1]}, "
+              f"the window must stop them after {hold_point}")
+        check(len(ref.strict_txns) == hold_point, f"the model counted {len(ref.strict_txns)} strict AWs")
+        held_from = probe.handshakes[-1][0] + 1
+        early, excused = probe.stalls_with_room(hold_point, params["B_SLOTS"])
+        check(not early, f"AWREADY low in {len(early)} cycles from cycle {early[0] if early else 0} "
+                         f"with B slots free, before strict number {hold_point}")
+        env.log.info("AW held after strict number %d from cycle %d, %d earlier stalls for lack of room",
+                     hold_point, held_from, excused)
+
+        # AWs stay held for the whole stretch, with every B returned and no W beat owed
+        await ctl.until(lambda: ctl.watch.cycle >= held_from + WINDOW_HELD_CYCLES, WINDOW_HELD_CYCLES + 20,
+                        "end of the held stretch")
+        check(len(probe.handshakes) == accepted,
+              f"AW accepted in cycle {probe.handshakes[-1][0]} with the window open after {hold_point}")
+        _, _, _, outstanding, owed = probe.cycles[ctl.watch.cycle]
+        check(outstanding == 0 and owed == 0, f"{outstanding} B and {owed} W beats outstanding in the stretch")
+        check(await ctl.status("CONTAIN_OPEN") == 1, "CONTAIN_OPEN clear during the held stretch")
+
+        # The clear closes the window at F+2^14-1, and AWREADY rises exactly RELEASE_AFTER_CLEAR cycles later
+        await clear(ctl, hold_point)
+        check(len(probe.clears) == 1, f"{len(probe.clears)} clears seen on APB, expected one")
+        cleared = probe.clears[0]
+        await ctl.until(lambda: len(probe.handshakes) > accepted, 200, "AW after the clear")
+        resumed = probe.handshakes[accepted][0]
+        ready = [cycle for cycle in range(held_from, cleared + RELEASE_AFTER_CLEAR) if probe.cycles[cycle][1]]
+        idle = [cycle for cycle in range(held_from, cleared + RELEASE_AFTER_CLEAR) if not probe.cycles[cycle][0]]
+        check(not idle, f"AWVALID low in cycle {idle[0] if idle else 0}, so the stretch offered no AW")
+        check(not ready, f"AWREADY high in cycle {ready[0] if ready else 0} with the window open or just cleared "
+                         f"in cycle {cleared}")
+        check(resumed == cleared + RELEASE_AFTER_CLEAR,
+              f"first AW after the clear in cycle {resumed}, the clear completed in cycle {cleared}")
+        env.log.info("AWREADY low from cycle %d to %d, clear in cycle %d, first AW in cycle %d",
+                     held_from, resumed - 1, cleared, resumed)
+
+        # The offered AWs lie after the clear sequence, so they commit
+        for index, (event, addr, relaxed) in enumerate(held):
+            kind = "relaxed" if relaxed else "strict"
+            seen = await ctl.wait_resp(event, 2_000, f"B of offered {kind} write {index}")
+            check(seen == RESP_OKAY, f"offered {kind} write {index}: BRESP {seen}")
+        check(probe.strict == hold_point + HELD_OFFERS - int(bool(env.relaxed_en)),
+              f"{probe.strict} strict AWs after the offered writes")
+
+    # Reads after the clear, of an offered write and of a line whose write the window failed
+    check(await ctl.read_line(held[-1][1], arid=3) == RESP_OKAY, "read of the last offered write")
+    check(await ctl.read_line(bulk_base, arid=3) == RESP_OKAY, "read of a line failed by the window")
     await finish(ctl)

@@ -158,6 +158,7 @@ CASES += [("tb_review", "test_window_opens_with_clear", build_name, 62)
           for build_name in ("small", "small_no_merge", "small_no_relaxed")]
 CASES += [("tb_review", "test_read_held_past_clear_relaxed_fail", build_name, 62)
           for build_name in ("small", "small_no_merge")]
+CASES += [("tb_review", "test_long_open_window", "small", 63)]
 CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
           for build_name in ("small", "small_no_relaxed")]
 
