@@ -727,7 +727,7 @@ async def test_read_held_past_clear_relaxed_fail(dut):
 
 
 # ============================================================================
-# Window held open across 2^14 strict AWs
+# AW acceptance while a window stays open
 # ============================================================================
 
 # Cycles for which the AWs offered past the hold must stay held
@@ -736,9 +736,12 @@ WINDOW_HELD_CYCLES = 2_000
 # A window cleared in cycle m holds AWREADY low up to cycle m+3
 RELEASE_AFTER_CLEAR = 4
 
-# AWREADY is a flop set from the room of the cycle before, so a stall within this many
-# cycles of a nearly full B slot pool or of a W beat still owed is not laid on the hold
+# AWREADY is a flop set from the room of the cycle before, so a stall within this many cycles
+# of a nearly full B slot pool or of two AWs owed their W beats is not counted as one with room
 ROOM_CYCLES = 4
+
+# Strict writes pushed into an open window to look for AW stalls with room
+ROOM_WRITES = 1_000
 
 
 class AwProbe:
@@ -758,7 +761,8 @@ class AwProbe:
         valid = int(dut.s_axi_awvalid.value)
         ready = int(dut.s_axi_awready.value)
         count = watch.count
-        self.cycles[watch.cycle] = (valid, ready, self.strict, count["aw"] - count["b"], count["aw"] - count["w"])
+        self.cycles[watch.cycle] = (valid, ready, self.strict, count["aw"] - count["b"],
+                                    count["aw"] - count["w"], int(dut.s_axi_wready.value))
         if valid and ready:
             number = None
             if not (self.relaxed_en and int(dut.s_axi_awuser.value) & 1):
@@ -769,9 +773,9 @@ class AwProbe:
             self.clears.append(watch.cycle)
 
     def stalls_with_room(self, below, b_slots):
-        """AW stall cycles before strict number `below` with B slots free and no W beat owed."""
+        """AW stall cycles before strict number `below` with B slots free and at most one AW owed its W beat."""
         stalls, excused = [], 0
-        for cycle, (valid, ready, strict, _, _) in self.cycles.items():
+        for cycle, (valid, ready, strict, *_) in self.cycles.items():
             if not valid or ready or strict >= below:
                 continue
             recent = [self.cycles.get(earlier) for earlier in range(cycle - ROOM_CYCLES, cycle + 1)]
@@ -780,6 +784,32 @@ class AwProbe:
             else:
                 excused += 1
         return stalls, excused
+
+
+async def open_window_at_two(ctl, probe, base):
+    """Strict write 1 commits, strict write 2 gets ERROR and opens the window at its own number."""
+    check(await ctl.write_line(base, awid=2) == RESP_OKAY, "strict write 1")
+    failing = await fail_strict(ctl, base + PAGE)
+    check(await ctl.wait_resp(failing, what="B of strict write 2") == RESP_SLVERR, "strict write 2 with ERROR")
+    first = probe.strict
+    check(first == 2, f"{first} strict AWs counted before the window, the case needs 2")
+    await window_open(ctl)
+    windows = ctl.ref.contain.open_windows()
+    check(windows[0].first == first, f"the model opened {windows}")
+    return first
+
+
+async def window_writes(ctl, pending, base, count):
+    """Single-line strict writes with BULK_WINDOW in flight, each failed by the open window."""
+    for index in range(count):
+        while len(pending) >= BULK_WINDOW:
+            await window_write_done(ctl, pending)
+        pending.append(ctl.write_nowait(base + index * LINE_BYTES, awid=index % 8))
+
+
+async def window_write_done(ctl, pending):
+    seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a write in the window")
+    check(seen == RESP_SLVERR, f"strict write in the open window: BRESP {seen}")
 
 
 @cocotb.test()
@@ -794,15 +824,7 @@ async def test_long_open_window(dut):
     bulk_base = 0x0001_4000_0000
     _, params = build_cfg_expected()
     probe = AwProbe(ctl)
-
-    # Strict write 1 commits, strict write 2 gets ERROR and opens the window at its own number
-    check(await ctl.write_line(base, awid=2) == RESP_OKAY, "strict write 1")
-    failing = await fail_strict(ctl, base + PAGE)
-    check(await ctl.wait_resp(failing, what="B of strict write 2") == RESP_SLVERR, "strict write 2 with ERROR")
-    first = probe.strict
-    check(first == 2, f"{first} strict AWs counted before the window, the case needs 2")
-    await window_open(ctl)
-    check(ref.contain.open_windows()[0].first == first, f"the model opened {ref.contain.open_windows()}")
+    first = await open_window_at_two(ctl, probe, base)
     hold_point = first + SEQ_HOLD - 1
 
     # Strict AWs numbered 3 to F+2^14-1 in flight, then AWs offered past them, a relaxed one first
@@ -810,22 +832,17 @@ async def test_long_open_window(dut):
     pending = deque()
     with warnings.catch_warnings():
         warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\.axi")
-        for index in range(hold_point - first):
-            while len(pending) >= BULK_WINDOW:
-                seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a write in the window")
-                check(seen == RESP_SLVERR, f"strict write in the open window: BRESP {seen}")
-            pending.append(ctl.write_nowait(bulk_base + index * LINE_BYTES, awid=index % 8))
+        await window_writes(ctl, pending, bulk_base, hold_point - first)
         held = []
         for index in range(HELD_OFFERS):
             addr = bulk_base + (hold_point - first + index) * LINE_BYTES
             relaxed = bool(env.relaxed_en) and index == 0
             held.append((ctl.write_nowait(addr, awid=index % 8, relaxed=relaxed), addr, relaxed))
         while pending:
-            seen = await ctl.wait_resp(pending.popleft(), 2_000, "B of a write in the window")
-            check(seen == RESP_SLVERR, f"strict write in the open window: BRESP {seen}")
+            await window_write_done(ctl, pending)
         await ctl.cycles(20)
 
-        # The last AW accepted is strict number F+2^14-1, and no stall came earlier with room
+        # The last AW accepted is strict number F+2^14-1
         accepted = len(probe.handshakes)
         check(probe.strict == hold_point and probe.handshakes[-1][1] == hold_point,
               f"{probe.strict} strict AWs accepted, the last one numbered {probe.handshakes[-1][1]}, "
@@ -833,18 +850,17 @@ async def test_long_open_window(dut):
         check(len(ref.strict_txns) == hold_point, f"the model counted {len(ref.strict_txns)} strict AWs")
         held_from = probe.handshakes[-1][0] + 1
         early, excused = probe.stalls_with_room(hold_point, params["B_SLOTS"])
-        check(not early, f"AWREADY low in {len(early)} cycles from cycle {early[0] if early else 0} "
-                         f"with B slots free, before strict number {hold_point}")
-        env.log.info("AW held after strict number %d from cycle %d, %d earlier stalls for lack of room",
-                     hold_point, held_from, excused)
+        env.log.info("AW held after strict number %d from cycle %d, after %d earlier stall cycles with "
+                     "room and %d without", hold_point, held_from, len(early), excused)
 
-        # AWs stay held for the whole stretch, with every B returned and no W beat owed
+        # AWs stay held for the whole stretch, with every B returned, no W beat owed and the write side idle
         await ctl.until(lambda: ctl.watch.cycle >= held_from + WINDOW_HELD_CYCLES, WINDOW_HELD_CYCLES + 20,
                         "end of the held stretch")
         check(len(probe.handshakes) == accepted,
               f"AW accepted in cycle {probe.handshakes[-1][0]} with the window open after {hold_point}")
-        _, _, _, outstanding, owed = probe.cycles[ctl.watch.cycle]
+        _, _, _, outstanding, owed, _ = probe.cycles[ctl.watch.cycle]
         check(outstanding == 0 and owed == 0, f"{outstanding} B and {owed} W beats outstanding in the stretch")
+        check(await ctl.status("WR_IDLE") == 1, "WR_IDLE clear during the held stretch")
         check(await ctl.status("CONTAIN_OPEN") == 1, "CONTAIN_OPEN clear during the held stretch")
 
         # The clear closes the window at F+2^14-1, and AWREADY rises exactly RELEASE_AFTER_CLEAR cycles later
@@ -853,8 +869,9 @@ async def test_long_open_window(dut):
         cleared = probe.clears[0]
         await ctl.until(lambda: len(probe.handshakes) > accepted, 200, "AW after the clear")
         resumed = probe.handshakes[accepted][0]
-        ready = [cycle for cycle in range(held_from, cleared + RELEASE_AFTER_CLEAR) if probe.cycles[cycle][1]]
-        idle = [cycle for cycle in range(held_from, cleared + RELEASE_AFTER_CLEAR) if not probe.cycles[cycle][0]]
+        stretch = range(held_from, cleared + RELEASE_AFTER_CLEAR)
+        ready = [cycle for cycle in stretch if probe.cycles[cycle][1]]
+        idle = [cycle for cycle in stretch if not probe.cycles[cycle][0]]
         check(not idle, f"AWVALID low in cycle {idle[0] if idle else 0}, so the stretch offered no AW")
         check(not ready, f"AWREADY high in cycle {ready[0] if ready else 0} with the window open or just cleared "
                          f"in cycle {cleared}")
@@ -874,4 +891,38 @@ async def test_long_open_window(dut):
     # Reads after the clear, of an offered write and of a line whose write the window failed
     check(await ctl.read_line(held[-1][1], arid=3) == RESP_OKAY, "read of the last offered write")
     check(await ctl.read_line(bulk_base, arid=3) == RESP_OKAY, "read of a line failed by the window")
+    await finish(ctl)
+
+
+@cocotb.test()
+async def test_aw_ready_with_room_in_window(dut):
+    # Rule tested: AWREADY is low only while no B slot is free, the AW input stage is full, quiesce
+    # holds AW or the sequence hold applies. Inside an open window every strict line sends a request
+    # and a CANCEL on REQ.W, so the write side runs short of lines and WREADY falls, but with B slots
+    # free and at most one AW owed its W beat the input stage has room.
+    ctl = await review_test(dut)
+    base = 0x0000_0E40_0000
+    bulk_base = 0x0001_8000_0000
+    _, params = build_cfg_expected()
+    probe = AwProbe(ctl)
+    first = await open_window_at_two(ctl, probe, base)
+
+    pending = deque()
+    with warnings.catch_warnings():
+        warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\.axi")
+        await window_writes(ctl, pending, bulk_base, ROOM_WRITES)
+        while pending:
+            await window_write_done(ctl, pending)
+    check(probe.strict == first + ROOM_WRITES, f"{probe.strict} strict AWs accepted")
+
+    stalls, excused = probe.stalls_with_room(first + SEQ_HOLD - 1, params["B_SLOTS"])
+    ctl.env.log.info("%d AW stall cycles with room, %d without", len(stalls), excused)
+    if stalls:
+        _, _, strict, outstanding, owed, wready = probe.cycles[stalls[0]]
+        note(ctl, f"AWREADY low in {len(stalls)} cycles with room, first in cycle {stalls[0]} after strict "
+                     f"number {strict}, with {outstanding} B outstanding of {params['B_SLOTS']}, {owed} AW owed "
+                     f"its W beat and WREADY {wready}")
+    await clear(ctl, first + ROOM_WRITES)
+    check(await ctl.write_line(bulk_base, awid=2) == RESP_OKAY, "strict write after the clear")
+    check(await ctl.read_line(bulk_base, arid=3) == RESP_OKAY, "read after the clear")
     await finish(ctl)

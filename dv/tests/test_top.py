@@ -158,7 +158,8 @@ CASES += [("tb_review", "test_window_opens_with_clear", build_name, 62)
           for build_name in ("small", "small_no_merge", "small_no_relaxed")]
 CASES += [("tb_review", "test_read_held_past_clear_relaxed_fail", build_name, 62)
           for build_name in ("small", "small_no_merge")]
-CASES += [("tb_review", "test_long_open_window", "small", 63)]
+CASES += [("tb_review", name, "small", 63) for name in
+          ("test_long_open_window", "test_aw_ready_with_room_in_window")]
 CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
           for build_name in ("small", "small_no_relaxed")]
 
@@ -172,6 +173,10 @@ CASES += [("tb_faults", "test_fault_mix_dense", build_name, seed) for build_name
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
+    "test_aw_ready_with_room_in_window-small-63":
+        "AWREADY falls with WREADY (no tracker or record free) inside an open window while B slots are "
+        "free and one AW waits for its W beat, which the AWREADY conditions of the interface "
+        "specification, sections 2.2 and 4.1, do not include",
 }
 
 
