@@ -511,9 +511,12 @@ more AWs wait in the AW input stage, so at most three accepted AWs wait for W
 beats. AWREADY is low while the input stage holds two AWs. W beats are
 registered before the walker sees them, so the walker takes the next AW from
 the input stage at the edge after the one at which the last W beat of the
-walked AW is accepted, or at a later edge while no B slot is free. AWREADY
-is high again from the cycle after the walker takes it, unless another rule
-of this section holds it low.
+walked AW is accepted, or at a later edge while no B slot is free. That beat
+can also wait in the W register, and the next AW with it, while its line
+waits for a write tracker or a line record, while the merge engine holds the
+write port of the data buffer, or while the previous closed line has not
+been taken by the snoop unit. AWREADY is high again from the cycle after the
+walker takes it, unless another rule of this section holds it low.
 
 The address of every beat follows the AXI rules for INCR and WRAP bursts,
 including an unaligned first beat and narrow sizes. Each beat is written into
