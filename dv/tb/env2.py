@@ -15,9 +15,9 @@ from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiMasterRead, AxiMasterWrite, AxiReadBus, AxiWriteBus
 
 from env import CLOCK_NS, FIRE_AR, FIRE_AW, FIRE_B, FIRE_R, FIRE_W, RESET_CYCLES, pause_pattern
-from home import HomeConfig
+from home import HomeConfig, Link
 from home_faults import FaultRefModel
-from home_shared import Link, Prefixed, SharedHome
+from home_shared import Prefixed, SharedHome
 from refmodel import RefModel
 from regs import HDR
 

@@ -134,36 +134,80 @@ class History:
 
 
 # ============================================================================
+# One bridge's link
+# ============================================================================
+
+class Link:
+    """Lanes, link credits and credit grants towards one bridge."""
+
+    def __init__(self, index, name, signals, ref, node_id, depth=None):
+        self.index = index
+        self.name = name
+        self.dut = signals
+        self.ref = ref
+        self.node_id = node_id
+        self.depth = depth or {}
+        self.label = f"{self}: " if name is not None else ""
+        self.bridge_crd = signals.bridge_crd
+        self.bridge_valid = signals.bridge_valid
+        self.bridge_link_active = signals.bridge_link_active
+        self.starve = set()
+        self.starve_until = 0
+        self.received = {lane: 0 for lane in INBOUND}
+        self.driven = {}
+        self.reset()
+
+    def reset(self):
+        self.inbox = {lane: deque() for lane in INBOUND}
+        self.owed = {lane: 0 for lane in INBOUND}
+        self.given = {lane: 0 for lane in INBOUND}
+        self.credits = {lane: 0 for lane in OUTBOUND}
+        self.returned = {lane: 0 for lane in OUTBOUND}
+        self.unreturned = {lane: deque() for lane in OUTBOUND}
+        self.outbox = {lane: [] for lane in OUTBOUND}
+        self.link_cycle = None
+        self.link_seen = False
+        self.crd_tokens = 0
+        self.next_stag = 0
+        self.crd_returns = 0
+
+    def __repr__(self):
+        return f"bridge {self.name}"
+
+
+# ============================================================================
 # Directory entries
 # ============================================================================
 
 class Grant:
-    __slots__ = ("tag", "kind", "state", "sent_cycle", "snooped", "released_wait", "request_cycle")
+    __slots__ = ("link", "tag", "kind", "state", "sent_cycle", "released_wait", "request_cycle")
 
-    def __init__(self, tag, kind, cycle):
+    def __init__(self, link, tag, kind, cycle):
+        self.link = link
         self.tag = tag
         self.kind = kind
         self.state = "requested"
         self.sent_cycle = None
-        self.snooped = False
         self.released_wait = False
         self.request_cycle = cycle
 
 
 class LineState:
-    __slots__ = ("grant", "snoop", "reads", "phantom")
+    __slots__ = ("grant", "snoop", "reads", "waiting", "phantom")
 
     def __init__(self):
         self.grant = None
         self.snoop = None
         self.reads = deque()
+        self.waiting = deque()
         self.phantom = None
 
 
 class Snoop:
-    __slots__ = ("stag", "addr", "grant", "reason", "sent_cycle")
+    __slots__ = ("link", "stag", "addr", "grant", "reason", "sent_cycle")
 
-    def __init__(self, stag, addr, grant, reason):
+    def __init__(self, link, stag, addr, grant, reason):
+        self.link = link
         self.stag = stag
         self.addr = addr
         self.grant = grant
@@ -172,56 +216,46 @@ class Snoop:
 
 
 # ============================================================================
-# Home node
+# Home node core
 # ============================================================================
 
-class HomeNode:
-    def __init__(self, dut, refmodel, config, seed, node_id, merge_en, log):
-        self.dut = dut
-        self.ref = refmodel
+class HomeCore:
+    """Memory, directory, snoops and link lanes of a home behind one or more bridges.
+
+    The request policy (when a grant request waits, retries or fails) and the
+    credit grant bookkeeping belong to the home built on this core, which
+    supplies _process_lanes, _reclaim, _retry_read and _read_entry.
+    """
+
+    def __init__(self, links, config, seed, merge_en, log):
+        self.links = links
         self.cfg = config
         self.rng = random.Random(seed)
-        self.node_id = node_id
         self.merge_en = merge_en
         self.log = log
         self.history = History(seed)
-        self.stats = {"grants": 0, "commits": 0, "reads": 0, "snoops": 0, "retries": 0, "held": 0,
-                      "cancels": 0, "snoop_max": 0, "first_commit": None, "last_commit": None,
-                      "reclaims": 0}
+        self.stats = {"grants": 0, "commits": 0, "reads": 0, "snoops": 0, "retries": 0,
+                      "cancels": 0, "snoop_max": 0, "reclaims": 0, "peer_snoops": 0,
+                      "read_snoops": 0, "phantom_snoops": 0, "reclaim_snoops": 0, "test_snoops": 0}
         self.commit_log = []
-        self.commit_watch = {}
         self.request_log = []
         self.grant_log = []
         self.read_log = []
-        self.dato_log = []
-        self.received = {lane: 0 for lane in INBOUND}
+        self.snoop_log = []
+        self.response_log = []
         self.trace = False
-        self.bridge_crd = dut.bridge_crd
-        self.bridge_valid = dut.bridge_valid
-        self.driven = {}
         self.reset()
 
     def reset(self):
+        for link in self.links:
+            link.reset()
         self.lines = {}
-        self.inbox = {lane: deque() for lane in INBOUND}
-        self.owed = {lane: 0 for lane in INBOUND}
-        self.given = {lane: 0 for lane in INBOUND}
-        self.credits = {lane: 0 for lane in OUTBOUND}
-        self.returned = {lane: 0 for lane in OUTBOUND}
-        self.unreturned = {lane: deque() for lane in OUTBOUND}
-        self.outbox = {lane: [] for lane in OUTBOUND}
         self.grant_queue = []
-        self.batch = {}
         self.snoop_queue = []
         self.snoops = {}
-        self.next_stag = 0
-        self.crd_tokens = 0
         self.live_grants = set()
-        self.reclaimed = {}
-        self.credits_owed = 0
         self.reserved = 0
-        self.link_cycle = None
-        self.link_seen = False
+        self.reclaimed = {}
         self.order = 0
         self.now = 0
         self.active = False
@@ -241,9 +275,12 @@ class HomeNode:
         lo, hi = span
         return lo if lo >= hi else self.rng.randint(lo, hi)
 
-    def post(self, lane, delay, msg, on_send=None):
+    def _send(self, link, lane, delay, msg, on_send=None):
         self.order += 1
-        heapq.heappush(self.outbox[lane], (self.now + delay, self.order, msg, on_send))
+        heapq.heappush(link.outbox[lane], (self.now + delay, self.order, msg, on_send))
+
+    def _entry(self, link, *fields):
+        return (self.now, link.index) + fields
 
     # ========================================================================
     # Cycle
@@ -251,82 +288,86 @@ class HomeNode:
 
     def step(self, cycle, in_reset):
         self.now = cycle
+        links = self.links
         if in_reset:
             if self.active:
                 self.reset()
             # From random initial state the synchronized reset can start low, so the
             # bridge's flops only take reset at the first edge and are checked after it
             if cycle > 1:
-                self._check_quiet()
-            self._drive_idle()
+                for link in links:
+                    self._check_quiet(link)
+            for link in links:
+                self._drive_idle(link)
             return
         if not self.active:
             self.active = True
-            self.link_cycle = cycle + self.cfg.link_delay
+            for link in links:
+                link.link_cycle = cycle + self.cfg.link_delay
 
-        dut = self.dut
-        self._sample_credits()
-        valid = int(self.bridge_valid.value)
-        if valid:
-            for lane in ("rsps", "dato", "reqw", "reqr"):
-                if valid & VALID_BITS[lane]:
-                    self._sample_lane(lane)
+        order = self._turns(cycle)
+        for link in order:
+            self._sample_credits(link)
+            valid = int(link.bridge_valid.value)
+            if valid:
+                for lane in ("rsps", "dato", "reqw", "reqr"):
+                    if valid & VALID_BITS[lane]:
+                        self._sample_lane(link, lane)
+            if not link.link_seen and int(link.bridge_link_active.value):
+                link.link_seen = True
+                for lane in INBOUND:
+                    link.owed[lane] += link.depth.get(lane, self.cfg.rx_depth)
 
-        if not self.link_seen and int(dut.bridge_link_active.value):
-            self.link_seen = True
-            for lane in INBOUND:
-                self.owed[lane] += self.cfg.rx_depth
-
-        self._process_rsps()
-        self._process_dato()
-        self._process_reqw()
-        self._process_reqr()
+        self._process_lanes(order)
         self._issue_grants()
         self._phantoms()
-        self._drive()
+        for link in links:
+            self._drive(link)
 
-    def _check_quiet(self):
+    def _turns(self, cycle):
+        return self.links
+
+    def _check_quiet(self, link):
         # A credit returned while this side is in reset is lost
-        pulses = int(self.bridge_crd.value)
+        pulses = int(link.bridge_crd.value)
         for lane in OUTBOUND:
             if pulses & CRD_BITS[lane]:
-                self.fail(f"{lane} credit returned while the home is in reset")
+                self.fail(f"{link.label}{lane} credit returned while the home is in reset")
 
-    def _sample_credits(self):
-        pulses = int(self.bridge_crd.value)
+    def _sample_credits(self, link):
+        pulses = int(link.bridge_crd.value)
         for lane in OUTBOUND if pulses else ():
             if pulses & CRD_BITS[lane]:
-                if self.link_cycle is None or self.now < self.link_cycle + 2:
-                    self.fail(f"{lane} credit returned before the bridge could see link-active")
-                self.credits[lane] += 1
-                if self.credits[lane] > BRIDGE_RX_CREDITS:
-                    self.fail(f"{lane} credits exceed the bridge's {BRIDGE_RX_CREDITS}")
-                self.returned[lane] += 1
-                if self.returned[lane] > BRIDGE_RX_CREDITS and self.unreturned[lane]:
-                    self.unreturned[lane].popleft()
+                if link.link_cycle is None or self.now < link.link_cycle + 2:
+                    self.fail(f"{link.label}{lane} credit returned before the bridge could see link-active")
+                link.credits[lane] += 1
+                if link.credits[lane] > BRIDGE_RX_CREDITS:
+                    self.fail(f"{link.label}{lane} credits exceed the bridge's {BRIDGE_RX_CREDITS}")
+                link.returned[lane] += 1
+                if link.returned[lane] > BRIDGE_RX_CREDITS and link.unreturned[lane]:
+                    link.unreturned[lane].popleft()
         # The bridge sinks RSP.A, RSP.C and DAT.I and returns each credit within two cycles
         for lane in ("rspa", "rspc", "dati"):
-            waiting = self.unreturned[lane]
+            waiting = link.unreturned[lane]
             if waiting and self.now - waiting[0] > CREDIT_RETURN_BOUND:
-                self.fail(f"{lane} credit for the message sent in cycle {waiting[0]} not returned")
+                self.fail(f"{link.label}{lane} credit for the message sent in cycle {waiting[0]} not returned")
 
-    def _sample_lane(self, lane):
-        if self.given[lane] <= 0:
-            self.fail(f"{lane} message sent without a credit")
-        self.given[lane] -= 1
-        self.received[lane] += 1
-        self.inbox[lane].append(self._capture(lane))
+    def _sample_lane(self, link, lane):
+        if link.given[lane] <= 0:
+            self.fail(f"{link.label}{lane} message sent without a credit")
+        link.given[lane] -= 1
+        link.received[lane] += 1
+        link.inbox[lane].append(self._capture(link, lane))
 
-    def _capture(self, lane):
-        dut = self.dut
+    def _capture(self, link, lane):
+        dut = link.dut
         if lane == "reqw" or lane == "reqr":
-            prefix = lane
             msg = {
-                "op": int(getattr(dut, prefix + "_op").value),
-                "credited": int(getattr(dut, prefix + "_credited").value),
-                "src": int(getattr(dut, prefix + "_src").value),
-                "tag": int(getattr(dut, prefix + "_tag").value),
-                "addr": int(getattr(dut, prefix + "_addr").value),
+                "op": int(getattr(dut, lane + "_op").value),
+                "credited": int(getattr(dut, lane + "_credited").value),
+                "src": int(getattr(dut, lane + "_src").value),
+                "tag": int(getattr(dut, lane + "_tag").value),
+                "addr": int(getattr(dut, lane + "_addr").value),
             }
         elif lane == "rsps":
             msg = {
@@ -346,41 +387,46 @@ class HomeNode:
         msg["cycle"] = self.now
         if self.trace:
             shown = {key: (hex(value) if key != "data" else "...") for key, value in msg.items()}
-            self.log.info("home cycle %d: %s %s", self.now, lane, shown)
-        if msg["src"] != self.node_id:
-            self.fail(f"{lane} source {msg['src']:#x}, node strap is {self.node_id:#x}")
+            self.log.info("home cycle %d: %s%s %s", self.now, link.label, lane, shown)
+        if msg["src"] != link.node_id:
+            self.fail(f"{link.label}{lane} source {msg['src']:#x}, node strap is {link.node_id:#x}")
         return msg
 
-    def _consumed(self, lane):
-        self.owed[lane] += 1
+    def _owe_credit(self, link, lane):
+        link.owed[lane] += 1
 
     # ========================================================================
     # RSP.S
     # ========================================================================
 
-    def _process_rsps(self):
-        inbox = self.inbox["rsps"]
+    def _take_rsps(self, link):
+        inbox = link.inbox["rsps"]
         while inbox:
             msg = inbox.popleft()
-            self._consumed("rsps")
-            snoop = self.snoops.pop(msg["stag"], None)
+            self._owe_credit(link, "rsps")
+            snoop = self.snoops.pop((link.index, msg["stag"]), None)
             if snoop is None or snoop.sent_cycle is None:
-                self.fail(f"SNP_RSP with snoop tag {msg['stag']} that is not outstanding")
+                self.fail(f"{link.label}SNP_RSP with snoop tag {msg['stag']} that is not outstanding")
             # Cycles from SNP on the port to SNP_RSP on the port, which the home samples a cycle late
             wait = self.now - snoop.sent_cycle - 1
             self.stats["snoop_max"] = max(self.stats["snoop_max"], wait)
             if self.cfg.enforce_snoop_bound and wait > self.cfg.snoop_bound:
-                self.fail(f"snoop on line 0x{snoop.addr:x} answered after {wait} cycles")
-            state = self.line(snoop.addr)
+                self.fail(f"{link.label}snoop on line 0x{snoop.addr:x} answered after {wait} cycles")
+            addr = snoop.addr
+            state = self.line(addr)
             state.snoop = None
             grant = snoop.grant
+            self.response_log.append(self._entry(link, addr, msg["status"], snoop.reason))
             if msg["status"] == SNP_CANCELLED:
                 if state.grant is not grant or grant.state != "granted":
-                    self.fail(f"CANCELLED for line 0x{snoop.addr:x} whose grant already ended")
+                    self.fail(f"{link.label}CANCELLED for line 0x{addr:x} whose grant already ended")
                 self.stats["cancels"] += 1
-                self._end_grant(snoop.addr, state)
+                self._end_grant(addr, state)
             elif state.grant is grant and grant.state == "granted":
                 grant.released_wait = True
+                if any(waiter is link for waiter, _ in state.waiting):
+                    self.fail(f"{link.label}line 0x{addr:x} requested again before RELEASED, "
+                              f"while its grant tag {grant.tag:#x} is still live")
             self._after_snoop(snoop, state)
 
     def _after_snoop(self, snoop, state):
@@ -391,52 +437,480 @@ class HomeNode:
     # DAT.O
     # ========================================================================
 
-    def _process_dato(self):
-        inbox = self.inbox["dato"]
+    def _take_dato(self, link):
+        inbox = link.inbox["dato"]
         while inbox and inbox[0]["cycle"] + self.cfg.dato_delay <= self.now:
             msg = inbox.popleft()
-            self._consumed("dato")
+            self._owe_credit(link, "dato")
             addr, tag, mask = msg["addr"], msg["tag"], msg["mask"]
             state = self.line(addr)
             grant = state.grant
             if grant is None or grant.state != "granted" or grant.sent_cycle is None:
-                self.fail(f"COMMIT to line 0x{addr:x} tag {tag:#x} without a live grant")
+                self.fail(f"{link.label}COMMIT to line 0x{addr:x} tag {tag:#x} without a live grant")
+            if grant.link is not link:
+                self.fail(f"{link.label}COMMIT to line 0x{addr:x}, which is granted to {grant.link}")
             if grant.tag != tag:
-                self.fail(f"COMMIT to line 0x{addr:x} tag {tag:#x}, grant is held by tag {grant.tag:#x}")
+                self.fail(f"{link.label}COMMIT to line 0x{addr:x} tag {tag:#x}, grant is held by tag {grant.tag:#x}")
             if mask == 0:
-                self.fail(f"COMMIT to line 0x{addr:x} with an all-zero mask")
+                self.fail(f"{link.label}COMMIT to line 0x{addr:x} with an all-zero mask")
             if (grant.kind == REQ_GRANT_FULL or self.merge_en) and mask != FULL_MASK:
-                self.fail(f"COMMIT to line 0x{addr:x} mask 0x{mask:016x} on a full-line grant")
+                self.fail(f"{link.label}COMMIT to line 0x{addr:x} mask 0x{mask:016x} on a full-line grant")
 
             pre_image = self.history.memory(addr)
             bits = mask_bits(mask)
             image = (pre_image & ~bits) | (msg["data"] & bits)
-            line = self.ref.on_commit(addr, mask, msg["data"], pre_image,
+            line = link.ref.on_commit(addr, mask, msg["data"], pre_image,
                                       len(self.history.versions(addr)), self.now)
             self.history.write(addr, image, "commit", line)
-            self.commit_log.append((self.now, addr, tag))
-            self.dato_log.append((msg["cycle"], self.now, addr))
-            watcher = self.commit_watch.pop(addr, None)
-            if watcher is not None:
-                watcher.set()
+            self.commit_log.append(self._entry(link, addr, tag))
+            self._committed(msg, addr)
             self.stats["commits"] += 1
-            if self.stats["first_commit"] is None:
-                self.stats["first_commit"] = self.now
-            self.stats["last_commit"] = self.now
 
             grant.state = "committed"
-            self._serve_reads(addr, state)
+            self._serve_line(addr, state)
             status = COMP_ERROR if self.rng.random() < self.cfg.comp_error_rate else COMP_OK
 
-            def completed(addr=addr, grant=grant, line=line):
+            def completed(addr=addr, grant=grant, line=line, ref=link.ref):
                 state = self.line(addr)
                 self.live_grants.discard(grant)
                 if state.grant is grant:
                     state.grant = None
-                self.ref.on_comp(line, self.now)
-                self._serve_reads(addr, state)
+                ref.on_comp(line, self.now)
+                self._serve_line(addr, state)
 
-            self.post("rspc", self.latency(self.cfg.comp_latency), ("comp", status, tag), completed)
+            self._send(link, "rspc", self.latency(self.cfg.comp_latency), ("comp", status, tag), completed)
+
+    def _committed(self, msg, addr):
+        pass
+
+    # ========================================================================
+    # REQ.W
+    # ========================================================================
+
+    def _check_request(self, link, msg):
+        addr, tag = msg["addr"], msg["tag"]
+        if tag & TAG_READ_BIT:
+            self.fail(f"{link.label}grant request for line 0x{addr:x} carries read tag {tag:#x}")
+        if msg["credited"]:
+            self._spend_token(link, "credited request")
+        requester = link.ref.requester(addr)
+        if requester is None or not requester.closed:
+            self.fail(f"{link.label}grant request for line 0x{addr:x} tag {tag:#x} with no closed line waiting")
+        full = requester.mask == FULL_MASK
+        if full != (msg["op"] == REQ_GRANT_FULL):
+            self.fail(f"{link.label}grant request op {msg['op']} for {requester}")
+
+    def _other_request(self, link, msg, state):
+        op, addr, tag = msg["op"], msg["addr"], msg["tag"]
+        if op == REQ_CANCEL:
+            grant = state.grant
+            if (grant is None or grant.link is not link or grant.state != "granted"
+                    or grant.tag != tag):
+                self.fail(f"{link.label}CANCEL for line 0x{addr:x} tag {tag:#x} without a live grant")
+            self.stats["cancels"] += 1
+            self._cancelled(link, addr, tag)
+            self._end_grant(addr, state)
+        elif op == REQ_CRD_RETURN:
+            self._spend_token(link, "CRD_RETURN")
+            link.crd_returns += 1
+            if self.cfg.grant_resources:
+                self.reserved -= 1
+        else:
+            self.fail(f"{link.label}REQ.W opcode {op}")
+
+    def _cancelled(self, link, addr, tag):
+        pass
+
+    def _new_grant(self, link, msg, state):
+        grant = Grant(link, msg["tag"], msg["op"], self.now)
+        state.grant = grant
+        self.live_grants.add(grant)
+        return grant
+
+    def _grant_ready(self, delay):
+        return self.now + (self.latency(self.cfg.grant_latency) if delay is None else delay)
+
+    def _queue_grant(self, ready, addr, grant):
+        self.order += 1
+        heapq.heappush(self.grant_queue, (ready, self.order, addr, grant))
+
+    def _grant_credit(self, link, delay):
+        def token():
+            link.crd_tokens += 1
+
+        self._send(link, "rspa", delay, ("rspa", RSPA_CRD_GRANT, 0), token)
+
+    def _spend_token(self, link, what):
+        if link.crd_tokens <= 0:
+            self.fail(f"{link.label}{what} with no credit grant outstanding")
+        link.crd_tokens -= 1
+
+    def _issue_grants(self):
+        queue = self.grant_queue
+        while queue and queue[0][0] <= self.now:
+            _, _, addr, grant = heapq.heappop(queue)
+            state = self.line(addr)
+            if state.grant is not grant:
+                continue
+            self._writeback_phantom(addr, state)
+            grant.state = "granted"
+            self.stats["grants"] += 1
+
+            def sent(grant=grant, addr=addr):
+                grant.sent_cycle = self.now
+                self.grant_log.append(self._entry(grant.link, addr, grant.tag))
+                if addr in self.cfg.cancel_snoop_lines:
+                    # Snooped once, by an agent that only reads the line
+                    self.cfg.cancel_snoop_lines.discard(addr)
+                    self._snoop(addr, grant, "reclaim")
+                elif self.rng.random() < self.cfg.same_cycle_snoop_rate:
+                    self._snoop(addr, grant, "phantom")
+                elif self.rng.random() < self.cfg.grant_snoop_fraction:
+                    self.order += 1
+                    ready = self.now + self.latency(self.cfg.grant_snoop_delay)
+                    heapq.heappush(self.snoop_queue, (ready, self.order, addr, grant))
+                self._serve_line(addr, self.line(addr))
+
+            if grant.kind == REQ_GRANT_PART and self.merge_en:
+                # The line image is taken now, the home holds it for the bridge
+                self._send(grant.link, "dati", 0, ("dati", DATI_GRANT_DATA, grant.tag, 0,
+                                                   self.history.memory(addr)), sent)
+            else:
+                self._send(grant.link, "rspa", 0, ("rspa", RSPA_GRANT, grant.tag), sent)
+
+    def _end_grant(self, addr, state):
+        self.live_grants.discard(state.grant)
+        state.grant = None
+        self._serve_line(addr, state)
+
+    # ========================================================================
+    # REQ.R
+    # ========================================================================
+
+    def _take_reqr(self, link):
+        inbox = link.inbox["reqr"]
+        while inbox:
+            msg = inbox.popleft()
+            self._owe_credit(link, "reqr")
+            op, addr, tag = msg["op"], msg["addr"], msg["tag"]
+            if op != REQ_READ:
+                self.fail(f"{link.label}REQ.R opcode {op}")
+            if not tag & TAG_READ_BIT or tag & 0x80:
+                self.fail(f"{link.label}READ for line 0x{addr:x} carries tag {tag:#x}")
+            if msg["credited"]:
+                self._read_credit(link)
+            elif self.rng.random() < self.cfg.retry_rate:
+                self._retry_read(link, addr, tag)
+                continue
+            state = self.line(addr)
+            state.reads.append((link, msg))
+            self.read_log.append(self._read_entry(link, addr, tag, state))
+            self._serve_line(addr, state)
+
+    def _read_credit(self, link):
+        self._spend_token(link, "credited READ")
+
+    def _serve_line(self, addr, state):
+        if not state.reads:
+            return
+        grant = state.grant
+        if grant is not None and grant.state == "granted":
+            # Rule 7: snoop the owner, this bridge included
+            if self._may_snoop(grant, state):
+                self._snoop(addr, grant, "read")
+            return
+        self._writeback_phantom(addr, state)
+        image = self.history.memory(addr)
+        while state.reads:
+            link, msg = state.reads.popleft()
+            self.stats["reads"] += 1
+            self._send(link, "dati", self.latency(self.cfg.read_latency),
+                       ("dati", DATI_READ_DATA, msg["tag"], 0, image))
+
+    # ========================================================================
+    # Snoops and phantom agents
+    # ========================================================================
+
+    @staticmethod
+    def _may_snoop(grant, state):
+        return grant.sent_cycle is not None and state.snoop is None and not grant.released_wait
+
+    def _snoop(self, addr, grant, reason):
+        state = self.line(addr)
+        if state.snoop is not None:
+            return
+        link = grant.link
+        in_use = {stag for index, stag in self.snoops if index == link.index}
+        if len(in_use) >= SNP_TAGS:
+            return
+        while link.next_stag in in_use:
+            link.next_stag = (link.next_stag + 1) % SNP_TAGS
+        stag = link.next_stag
+        link.next_stag = (link.next_stag + 1) % SNP_TAGS
+        snoop = Snoop(link, stag, addr, grant, reason)
+        self.snoops[(link.index, stag)] = snoop
+        state.snoop = snoop
+        self.stats["snoops"] += 1
+        self.stats[reason + "_snoops"] += 1
+
+        def sent(snoop=snoop):
+            snoop.sent_cycle = self.now
+            self.snoop_log.append(self._entry(link, addr, reason))
+
+        self._send(link, "snp", 0, ("snp", stag, addr), sent)
+
+    def snoop_line(self, addr):
+        state = self.lines.get(addr)
+        if state is None or state.grant is None or state.grant.state != "granted":
+            self.fail(f"test snoop of line 0x{addr:x}, which holds no grant")
+        self._snoop(addr, state.grant, "test")
+
+    def _writeback_phantom(self, addr, state):
+        if state.phantom is not None:
+            self.history.write(addr, state.phantom, "phantom", state.phantom)
+            state.phantom = None
+
+    def _granted_lines(self):
+        """Lines whose grant has left and that no snoop holds, in directory order."""
+        return [(addr, state) for addr, state in self.lines.items()
+                if state.grant is not None and state.grant.state == "granted"
+                and state.grant.sent_cycle is not None and state.snoop is None]
+
+    def _reclaim_line(self, candidates):
+        if any(snoop.reason == "reclaim" for snoop in self.snoops.values()):
+            return
+        # The line reclaimed least often goes first, so no line passes the retry limit
+        granted = sorted((-self.reclaimed.get(addr, 0), addr) for addr, _ in candidates)
+        if granted:
+            addr = granted[-1][1]
+            self.reclaimed[addr] = self.reclaimed.get(addr, 0) + 1
+            self.stats["reclaims"] += 1
+            self._snoop(addr, self.lines[addr].grant, "reclaim")
+
+    def _phantoms(self):
+        cfg = self.cfg
+        if cfg.grant_resources:
+            self._reclaim()
+        queue = self.snoop_queue
+        while queue and queue[0][0] <= self.now:
+            _, _, addr, grant = heapq.heappop(queue)
+            state = self.line(addr)
+            if state.grant is grant and grant.state == "granted":
+                self._snoop(addr, grant, "phantom")
+        if cfg.snoop_rate and self.rng.random() < cfg.snoop_rate:
+            granted = self._granted_lines()
+            if granted:
+                addr, state = self.rng.choice(granted)
+                self._snoop(addr, state.grant, "phantom")
+
+    # ========================================================================
+    # Outputs
+    # ========================================================================
+
+    def _set(self, link, name, value):
+        # Writes through the simulator interface are slow, so unchanged levels are skipped
+        if link.driven.get(name) != value:
+            link.driven[name] = value
+            getattr(link.dut, name).value = value
+
+    def _drive_idle(self, link):
+        for name in ("home_link_active", "reqw_crd", "reqr_crd", "rsps_crd", "dato_crd",
+                     "snp_valid", "rspa_valid", "rspc_valid", "dati_valid"):
+            self._set(link, name, 0)
+
+    def _starved(self, link, lane):
+        return lane in link.starve and self.now < link.starve_until
+
+    def _drive(self, link):
+        self._set(link, "home_link_active", int(self.now >= link.link_cycle))
+
+        # Credit returns, one per lane per cycle
+        for lane in INBOUND:
+            pulse = 0
+            if link.owed[lane] and not self._starved(link, lane):
+                link.owed[lane] -= 1
+                link.given[lane] += 1
+                pulse = 1
+            self._set(link, lane + "_crd", pulse)
+
+        for lane in OUTBOUND:
+            box = link.outbox[lane]
+            if box and box[0][0] <= self.now and link.credits[lane] > 0:
+                _, _, msg, on_send = heapq.heappop(box)
+                link.credits[lane] -= 1
+                link.unreturned[lane].append(self.now)
+                self._emit(link, lane, msg)
+                if on_send is not None:
+                    on_send()
+            else:
+                self._set(link, lane + "_valid", 0)
+
+    def _emit(self, link, lane, msg):
+        dut = link.dut
+        if self.trace:
+            self.log.info("home cycle %d: %ssend %s %s", self.now, link.label, lane, msg[:3])
+        if lane == "snp":
+            _, stag, addr = msg
+            dut.snp_stag.value = stag
+            dut.snp_addr.value = addr
+        elif lane == "rspa":
+            _, op, tag = msg
+            dut.rspa_op.value = op
+            dut.rspa_tag.value = tag
+        elif lane == "rspc":
+            _, status, tag = msg
+            dut.rspc_status.value = status
+            dut.rspc_tag.value = tag
+        else:
+            _, op, tag, poison, data = msg
+            dut.dati_op.value = op
+            dut.dati_tag.value = tag
+            dut.dati_poison.value = poison
+            dut.dati_data.value = data
+        self._set(link, lane + "_valid", 1)
+
+    # ========================================================================
+    # End of test
+    # ========================================================================
+
+    def busy(self):
+        for link in self.links:
+            if any(link.outbox[lane] for lane in OUTBOUND):
+                return True
+            if any(link.inbox[lane] for lane in INBOUND):
+                return True
+        if self.grant_queue or self.snoops:
+            return True
+        return any(state.grant is not None or state.reads or state.waiting
+                   for state in self.lines.values())
+
+    def final_check(self):
+        for addr, state in self.lines.items():
+            grant = state.grant
+            if grant is not None:
+                self.fail(f"end: {grant.link.label}line 0x{addr:x} grant tag {grant.tag:#x} still {grant.state}")
+            if state.reads or state.waiting:
+                self.fail(f"end: line 0x{addr:x} has {len(state.reads)} reads and "
+                          f"{len(state.waiting)} grant requests waiting")
+        if self.snoops:
+            self.fail(f"end: {len(self.snoops)} snoops never answered")
+        for link in self.links:
+            for lane in INBOUND:
+                if link.inbox[lane]:
+                    self.fail(f"end: {link.label}{lane} holds {len(link.inbox[lane])} messages")
+
+
+# ============================================================================
+# Home node of one bridge
+# ============================================================================
+
+class HomeNode(HomeCore):
+    """Home of a single bridge, with random retries, errors and phantom agents.
+
+    The fault homes and tests override the single-bridge methods here (post,
+    _put and the _process_ group), so the core reaches them through _send,
+    _emit and _process_lanes.
+    """
+
+    def __init__(self, dut, refmodel, config, seed, node_id, merge_en, log):
+        self.dut = dut
+        self.node_id = node_id
+        self.link = Link(0, None, dut, refmodel, node_id)
+        super().__init__([self.link], config, seed, merge_en, log)
+        self.stats.update(held=0, first_commit=None, last_commit=None)
+        self.commit_watch = {}
+        self.dato_log = []
+
+    def reset(self):
+        super().reset()
+        self.batch = {}
+        self.credits_owed = 0
+
+    # Link state under the single-bridge names
+    @property
+    def ref(self):
+        return self.link.ref
+
+    @ref.setter
+    def ref(self, value):
+        self.link.ref = value
+
+    @property
+    def inbox(self):
+        return self.link.inbox
+
+    @property
+    def credits(self):
+        return self.link.credits
+
+    @property
+    def returned(self):
+        return self.link.returned
+
+    @property
+    def received(self):
+        return self.link.received
+
+    @property
+    def crd_tokens(self):
+        return self.link.crd_tokens
+
+    @property
+    def link_cycle(self):
+        return self.link.link_cycle
+
+    @link_cycle.setter
+    def link_cycle(self, value):
+        self.link.link_cycle = value
+
+    def _entry(self, link, *fields):
+        return (self.now,) + fields
+
+    # ========================================================================
+    # Single-bridge methods
+    # ========================================================================
+
+    def post(self, lane, delay, msg, on_send=None):
+        HomeCore._send(self, self.link, lane, delay, msg, on_send)
+
+    def _send(self, link, lane, delay, msg, on_send=None):
+        self.post(lane, delay, msg, on_send)
+
+    def _put(self, lane, msg):
+        HomeCore._emit(self, self.link, lane, msg)
+
+    def _emit(self, link, lane, msg):
+        self._put(lane, msg)
+
+    def _consumed(self, lane):
+        self._owe_credit(self.link, lane)
+
+    def _process_lanes(self, order):
+        self._process_rsps()
+        self._process_dato()
+        self._process_reqw()
+        self._process_reqr()
+
+    def _process_rsps(self):
+        self._take_rsps(self.link)
+
+    def _process_dato(self):
+        self._take_dato(self.link)
+
+    def _process_reqr(self):
+        self._take_reqr(self.link)
+
+    def _starved(self, link, lane):
+        return lane in self.cfg.starve and self.now < self.cfg.starve_until
+
+    def _committed(self, msg, addr):
+        self.dato_log.append((msg["cycle"], self.now, addr))
+        watcher = self.commit_watch.pop(addr, None)
+        if watcher is not None:
+            watcher.set()
+        if self.stats["first_commit"] is None:
+            self.stats["first_commit"] = self.now
+        self.stats["last_commit"] = self.now
 
     # ========================================================================
     # REQ.W
@@ -460,36 +934,17 @@ class HomeNode:
                 continue
             self._consumed("reqw")
             if op in (REQ_GRANT_FULL, REQ_GRANT_PART):
-                self.request_log.append((self.now, addr, tag, msg["credited"]))
+                self.request_log.append(self._entry(self.link, addr, tag, msg["credited"]))
                 self._grant_request(msg, state)
-            elif op == REQ_CANCEL:
-                grant = state.grant
-                if grant is None or grant.state != "granted" or grant.tag != tag:
-                    self.fail(f"CANCEL for line 0x{addr:x} tag {tag:#x} without a live grant")
-                self.stats["cancels"] += 1
-                self._end_grant(addr, state)
-            elif op == REQ_CRD_RETURN:
-                self._spend_token("CRD_RETURN")
-                if self.cfg.grant_resources:
-                    self.reserved -= 1
             else:
-                self.fail(f"REQ.W opcode {op}")
+                self._other_request(self.link, msg, state)
         inbox.extend(kept)
 
     def _grant_request(self, msg, state):
         addr, tag = msg["addr"], msg["tag"]
-        if tag & TAG_READ_BIT:
-            self.fail(f"grant request for line 0x{addr:x} carries read tag {tag:#x}")
-        if msg["credited"]:
-            self._spend_token("credited request")
-            if self.cfg.grant_resources:
-                self.reserved -= 1
-        requester = self.ref.requester(addr)
-        if requester is None or not requester.closed:
-            self.fail(f"grant request for line 0x{addr:x} tag {tag:#x} with no closed line waiting")
-        full = requester.mask == FULL_MASK
-        if full != (msg["op"] == REQ_GRANT_FULL):
-            self.fail(f"grant request op {msg['op']} for {requester}")
+        self._check_request(self.link, msg)
+        if msg["credited"] and self.cfg.grant_resources:
+            self.reserved -= 1
         if state.grant is not None:
             self.fail(f"second request for line 0x{addr:x} (tag {tag:#x}) while tag "
                       f"{state.grant.tag:#x} is {state.grant.state}")
@@ -517,278 +972,53 @@ class HomeNode:
         if self.rng.random() < self.cfg.error_rate:
             self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_ERROR, tag))
             return
-        grant = Grant(tag, msg["op"], self.now)
-        state.grant = grant
-        self.live_grants.add(grant)
-        delay = self.cfg.slow_lines.get(addr)
-        ready = self.now + (self.latency(self.cfg.grant_latency) if delay is None else delay)
+        grant = self._new_grant(self.link, msg, state)
+        ready = self._grant_ready(self.cfg.slow_lines.get(addr))
         if addr in self.cfg.batch_lines:
             # Batched lines are granted together, once every one has asked
             self.batch[addr] = grant
             if len(self.batch) < len(self.cfg.batch_lines):
                 return
             for batch_addr, batch_grant in sorted(self.batch.items()):
-                self.order += 1
-                heapq.heappush(self.grant_queue, (ready, self.order, batch_addr, batch_grant))
+                self._queue_grant(ready, batch_addr, batch_grant)
             self.batch = {}
             return
-        self.order += 1
-        heapq.heappush(self.grant_queue, (ready, self.order, addr, grant))
+        self._queue_grant(ready, addr, grant)
 
     def _retry(self, tag):
         self.stats["retries"] += 1
         self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_RETRY, tag))
-
-        def token():
-            self.crd_tokens += 1
-
-        self.post("rspa", self.latency(self.cfg.credit_grant_delay),
-                  ("rspa", RSPA_CRD_GRANT, 0), token)
-
-    def _spend_token(self, what):
-        if self.crd_tokens <= 0:
-            self.fail(f"{what} with no credit grant outstanding")
-        self.crd_tokens -= 1
-
-    def _issue_grants(self):
-        queue = self.grant_queue
-        while queue and queue[0][0] <= self.now:
-            _, _, addr, grant = heapq.heappop(queue)
-            state = self.line(addr)
-            if state.grant is not grant:
-                continue
-            self._writeback_phantom(addr, state)
-            grant.state = "granted"
-            self.stats["grants"] += 1
-
-            def sent(grant=grant, addr=addr):
-                grant.sent_cycle = self.now
-                self.grant_log.append((self.now, addr, grant.tag))
-                state = self.line(addr)
-                if addr in self.cfg.cancel_snoop_lines:
-                    # Snooped once, by an agent that only reads the line
-                    self.cfg.cancel_snoop_lines.discard(addr)
-                    self._snoop(addr, grant, "reclaim")
-                elif self.rng.random() < self.cfg.same_cycle_snoop_rate:
-                    self._snoop(addr, grant, "phantom")
-                elif self.rng.random() < self.cfg.grant_snoop_fraction:
-                    self.order += 1
-                    ready = self.now + self.latency(self.cfg.grant_snoop_delay)
-                    heapq.heappush(self.snoop_queue, (ready, self.order, addr, grant))
-                self._serve_reads(addr, state)
-
-            if grant.kind == REQ_GRANT_PART and self.merge_en:
-                # The line image is taken now, the home holds it for the bridge
-                self.post("dati", 0, ("dati", DATI_GRANT_DATA, grant.tag, 0,
-                                      self.history.memory(addr)), sent)
-            else:
-                self.post("rspa", 0, ("rspa", RSPA_GRANT, grant.tag), sent)
-
-    def _end_grant(self, addr, state):
-        self.live_grants.discard(state.grant)
-        state.grant = None
-        self._serve_reads(addr, state)
-
-    # ========================================================================
-    # REQ.R
-    # ========================================================================
-
-    def _process_reqr(self):
-        inbox = self.inbox["reqr"]
-        while inbox:
-            msg = inbox.popleft()
-            self._consumed("reqr")
-            op, addr, tag = msg["op"], msg["addr"], msg["tag"]
-            if op != REQ_READ:
-                self.fail(f"REQ.R opcode {op}")
-            if not tag & TAG_READ_BIT or tag & 0x80:
-                self.fail(f"READ for line 0x{addr:x} carries tag {tag:#x}")
-            if msg["credited"]:
-                self._spend_token("credited READ")
-            elif self.rng.random() < self.cfg.retry_rate:
-                self._retry(tag)
-                continue
-            state = self.line(addr)
-            state.reads.append(msg)
-            self.read_log.append((self.now, addr, tag, state.grant is not None and state.grant.state))
-            self._serve_reads(addr, state)
-
-    def _serve_reads(self, addr, state):
-        if not state.reads:
-            return
-        grant = state.grant
-        if grant is not None and grant.state == "granted":
-            # Rule 7: snoop the owner, this bridge included
-            if grant.sent_cycle is not None and state.snoop is None and not grant.released_wait:
-                self._snoop(addr, grant, "read")
-            return
-        self._writeback_phantom(addr, state)
-        image = self.history.memory(addr)
-        while state.reads:
-            msg = state.reads.popleft()
-            self.stats["reads"] += 1
-            self.post("dati", self.latency(self.cfg.read_latency),
-                      ("dati", DATI_READ_DATA, msg["tag"], 0, image))
-
-    # ========================================================================
-    # Snoops and phantom agents
-    # ========================================================================
-
-    def _snoop(self, addr, grant, reason):
-        state = self.line(addr)
-        if state.snoop is not None:
-            return
-        if len(self.snoops) >= SNP_TAGS:
-            return
-        while self.next_stag in self.snoops:
-            self.next_stag = (self.next_stag + 1) % SNP_TAGS
-        stag = self.next_stag
-        self.next_stag = (self.next_stag + 1) % SNP_TAGS
-        snoop = Snoop(stag, addr, grant, reason)
-        self.snoops[stag] = snoop
-        state.snoop = snoop
-        grant.snooped = True
-        self.stats["snoops"] += 1
-
-        def sent(snoop=snoop):
-            snoop.sent_cycle = self.now
-
-        self.post("snp", 0, ("snp", stag, addr), sent)
-
-    def _writeback_phantom(self, addr, state):
-        if state.phantom is not None:
-            self.history.write(addr, state.phantom, "phantom", state.phantom)
-            state.phantom = None
+        self._grant_credit(self.link, self.latency(self.cfg.credit_grant_delay))
 
     def _reclaim(self):
         limit = self.cfg.grant_resources
         while self.credits_owed and len(self.live_grants) + self.reserved < limit:
             self.credits_owed -= 1
             self.reserved += 1
+            self._grant_credit(self.link, 0)
+        if self.credits_owed:
+            self._reclaim_line(self._granted_lines())
 
-            def token():
-                self.crd_tokens += 1
+    # ========================================================================
+    # REQ.R
+    # ========================================================================
 
-            self.post("rspa", 0, ("rspa", RSPA_CRD_GRANT, 0), token)
-        if not self.credits_owed or any(snoop.reason == "reclaim" for snoop in self.snoops.values()):
-            return
-        # The line reclaimed least often goes first, so no line passes the retry limit
-        granted = sorted((-self.reclaimed.get(addr, 0), addr) for addr, state in self.lines.items()
-                         if state.grant is not None and state.grant.state == "granted"
-                         and state.grant.sent_cycle is not None and state.snoop is None)
-        if granted:
-            addr = granted[-1][1]
-            self.reclaimed[addr] = self.reclaimed.get(addr, 0) + 1
-            self.stats["reclaims"] += 1
-            self._snoop(addr, self.lines[addr].grant, "reclaim")
+    def _retry_read(self, link, addr, tag):
+        self._retry(tag)
+
+    def _read_entry(self, link, addr, tag, state):
+        return (self.now, addr, tag, state.grant is not None and state.grant.state)
+
+    # ========================================================================
+    # Phantom agents
+    # ========================================================================
 
     def _phantoms(self):
+        super()._phantoms()
         cfg = self.cfg
-        if cfg.grant_resources:
-            self._reclaim()
-        queue = self.snoop_queue
-        while queue and queue[0][0] <= self.now:
-            _, _, addr, grant = heapq.heappop(queue)
-            state = self.line(addr)
-            if state.grant is grant and grant.state == "granted":
-                self._snoop(addr, grant, "phantom")
-        if cfg.snoop_rate and self.rng.random() < cfg.snoop_rate:
-            granted = [(addr, state.grant) for addr, state in self.lines.items()
-                       if state.grant is not None and state.grant.state == "granted"
-                       and state.grant.sent_cycle is not None and state.snoop is None]
-            if granted:
-                addr, grant = self.rng.choice(granted)
-                self._snoop(addr, grant, "phantom")
         if cfg.phantom_rate and cfg.phantom_lines and self.rng.random() < cfg.phantom_rate:
             addr = self.rng.choice(cfg.phantom_lines)
             state = self.line(addr)
             if state.grant is None and state.snoop is None and not state.reads:
                 self._writeback_phantom(addr, state)
                 state.phantom = self.rng.getrandbits(8 * LINE_BYTES)
-
-    # ========================================================================
-    # Outputs
-    # ========================================================================
-
-    def _set(self, name, value):
-        # Writes through the simulator interface are slow, so unchanged levels are skipped
-        if self.driven.get(name) != value:
-            self.driven[name] = value
-            getattr(self.dut, name).value = value
-
-    def _drive_idle(self):
-        for name in ("home_link_active", "reqw_crd", "reqr_crd", "rsps_crd", "dato_crd",
-                     "snp_valid", "rspa_valid", "rspc_valid", "dati_valid"):
-            self._set(name, 0)
-
-    def _drive(self):
-        self._set("home_link_active", int(self.now >= self.link_cycle))
-
-        # Credit returns, one per lane per cycle
-        for lane in INBOUND:
-            pulse = 0
-            starved = lane in self.cfg.starve and self.now < self.cfg.starve_until
-            if self.owed[lane] and not starved:
-                self.owed[lane] -= 1
-                self.given[lane] += 1
-                pulse = 1
-            self._set(lane + "_crd", pulse)
-
-        for lane in OUTBOUND:
-            box = self.outbox[lane]
-            if box and box[0][0] <= self.now and self.credits[lane] > 0:
-                _, _, msg, on_send = heapq.heappop(box)
-                self.credits[lane] -= 1
-                self.unreturned[lane].append(self.now)
-                self._put(lane, msg)
-                if on_send is not None:
-                    on_send()
-            else:
-                self._set(lane + "_valid", 0)
-
-    def _put(self, lane, msg):
-        dut = self.dut
-        if self.trace:
-            self.log.info("home cycle %d: send %s %s", self.now, lane, msg[:3])
-        if lane == "snp":
-            _, stag, addr = msg
-            dut.snp_stag.value = stag
-            dut.snp_addr.value = addr
-        elif lane == "rspa":
-            _, op, tag = msg
-            dut.rspa_op.value = op
-            dut.rspa_tag.value = tag
-        elif lane == "rspc":
-            _, status, tag = msg
-            dut.rspc_status.value = status
-            dut.rspc_tag.value = tag
-        else:
-            _, op, tag, poison, data = msg
-            dut.dati_op.value = op
-            dut.dati_tag.value = tag
-            dut.dati_poison.value = poison
-            dut.dati_data.value = data
-        self._set(lane + "_valid", 1)
-
-    # ========================================================================
-    # End of test
-    # ========================================================================
-
-    def busy(self):
-        if any(self.outbox[lane] for lane in OUTBOUND):
-            return True
-        if any(self.inbox[lane] for lane in INBOUND) or self.grant_queue or self.snoops:
-            return True
-        return any(state.grant is not None or state.reads for state in self.lines.values())
-
-    def final_check(self):
-        for addr, state in self.lines.items():
-            if state.grant is not None:
-                self.fail(f"end: line 0x{addr:x} grant tag {state.grant.tag:#x} still {state.grant.state}")
-            if state.reads:
-                self.fail(f"end: line 0x{addr:x} has {len(state.reads)} reads waiting")
-        if self.snoops:
-            self.fail(f"end: {len(self.snoops)} snoops never answered")
-        for lane in INBOUND:
-            if self.inbox[lane]:
-                self.fail(f"end: {lane} holds {len(self.inbox[lane])} messages")
