@@ -248,9 +248,7 @@ listed in the runners' known-issue lists.
 | Item | Reason |
 |---|---|
 | merge window not reachable at the ports | a snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the ordering engine's unit tests and proof, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof does not model. |
-| long open window | the part of the sequence hold (section 5.1 of the specification) that stops AW after 16,384 strict AWs enter an open window has no directed test. It is checked by the assertion `a_window_distance` and was tried once with a probe that is not kept. |
 | retry ages | the 16-bit ages that order retried requests are compared modulo 2^16 and the sequence hold does not bound them, so a request retried while 32,768 or more mostly relaxed AWs are accepted can be reissued out of age order. Every retried request is still reissued on its own credit grant. |
-| quiesce acknowledge bound | section 9.1 of the specification bounds the acknowledge to 16 edges after the last drain event when no snoop arrives. The tests saw it at most 4 edges after a B or R beat, and the bound after a `COMP`, `CANCEL` or snoop response is reasoned, not measured. |
 | CI time | `.ci/run` took 45 minutes on this 8-core machine while two unit layouts ran beside it, over the half-hour aim. A 2-core machine has not been timed, and it may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | layout | `make pnr` passes only for the fabric engine at revision 146954c. Every other unit has paths from an input port to an output port, and these fail setup under the half-cycle port budgets (merge -49.1 ps, ordering -420.1 ps and control -68.2 ps at WC, each otherwise clean, and the front end -597.7 ps after global routing). The buffers run stopped in clock-tree synthesis, where hold repair at the register-file macro data pins (worst -187.9 ps) reached the flow's buffer limit, so whether the buffers route is still unknown. The front end was stopped in detailed routing, and the snoop unit and read engine have not been laid out. Each unit is laid out alone, so paths between units and the top are not laid out, and the register-file macro has one timing model, which is used at both corners. |
@@ -258,7 +256,5 @@ listed in the runners' known-issue lists.
 | snoop and reorder buffer proofs | one live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the reorder buffer delivery bound only at two trackers. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | the ordering engine's own proof and unit bench tie the grant carried by a snoop query to zero, a merge done that arrives after a drop is outside the ordering proof's environment (the merge engine excludes it, and simulation checks it), and the B-slot ring's free-plus-taken count is checked only in its proof, not by an assertion in the module. |
 | protocol model gaps | no configuration checks a phantom agent together with any fault, two reads together with a relaxed or partial write, or a third containment window, so the read gate dropping a closed window and a clear during the AR hold are not model-checked, and a model without the AR hold would still pass. Poisoned read data, the one-cycle AR hold and a read accepted in the cycle of a clear are not modeled. The retry and fault configurations come near the five-minute limit at a load average of about 20. |
-| two home models | the two-bridge home model (`dv/tb/home_shared.py`) repeats much of the single-bridge home's logic rather than sharing it. |
-| unhit cover properties | `agl_csr.c_status_clear_race`, `agl_err_log.c_push_pop_full` and `agl_iocb.c_quiesce_ack_with_snoop`, which are outside the test plan, are never hit, nor are the two merge-window covers named above. No test sends a snoop while the bridge is quiesced, so a snoop answered while the acknowledge is high is not exercised. |
 | full-size mapping script | with the flow's speed script a full-size run spent over half an hour in ABC on four units and was stopped, so `make synth` uses the area script. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock. The testbench checks outputs from the second edge. |
