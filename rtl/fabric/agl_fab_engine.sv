@@ -56,6 +56,7 @@ module agl_fab_engine
     input  logic         dato_reserve_i,
     input  logic         dato_valid_i,
     input  dato_msg_t    dato_i,
+    input  age_t         accept_age_i,
 
     output logic      snp_valid_o,
     input  logic      snp_ready_i,
@@ -70,6 +71,8 @@ module agl_fab_engine
     output fab_tag_t  reissue_tag_o,
     output logic      limit_valid_o,
     output fab_tag_t  limit_tag_o,
+    output logic      age_hold_o,
+    output logic      age_hold_edge_o,
 
     output logic link_up_o,
     output logic idle_o
@@ -300,12 +303,15 @@ module agl_fab_engine
       .rsent_trk_i       (rreq_i.trk),
       .rsent_age_i       (rreq_i.age),
       .rsent_credited_i  (rreq_i.credited),
+      .accept_age_i      (accept_age_i),
       .crd_return_valid_o(crd_return_valid),
       .crd_return_ready_i(reqw_avail),
       .reissue_valid_o   (reissue_valid_o),
       .reissue_tag_o     (reissue_tag_o),
       .limit_valid_o     (limit_valid_o),
       .limit_tag_o       (limit_tag_o),
+      .age_hold_o        (age_hold_o),
+      .age_hold_edge_o   (age_hold_edge_o),
       .idle_o            (retry_idle)
   );
 

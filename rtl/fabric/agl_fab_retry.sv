@@ -31,6 +31,7 @@ module agl_fab_retry
     input rd_trk_t  rsent_trk_i,
     input age_t     rsent_age_i,
     input logic     rsent_credited_i,
+    input age_t     accept_age_i,
 
     output logic     crd_return_valid_o,
     input  logic     crd_return_ready_i,
@@ -38,6 +39,8 @@ module agl_fab_retry
     output fab_tag_t reissue_tag_o,
     output logic     limit_valid_o,
     output fab_tag_t limit_tag_o,
+    output logic     age_hold_o,
+    output logic     age_hold_edge_o,
     output logic     idle_o
 );
 
@@ -206,6 +209,48 @@ module agl_fab_retry
   end
 
   // ==========================================================================
+  // Age hold
+  // ==========================================================================
+  // Ages are compared modulo 2^16, so AW acceptance stops while the youngest
+  // accepted age is HOLD_DISTANCE or more ahead of the oldest retried age.
+  // The tree shows a fresh retry a few cycles late, and the few AWs accepted
+  // meanwhile stay far inside the half range.
+
+  localparam age_t HOLD_DISTANCE = age_t'(1) << (AGE_WIDTH - 2);
+
+  age_t accepted_age_q;
+  logic age_step;
+  age_t retry_distance;
+  logic age_hold_q;
+  logic age_hold_edge_q;
+  logic age_hold_d;
+  logic age_hold_edge_d;
+
+  // The accepted age steps by at most one, so bit 0 shows an AW
+  assign age_step        = accept_age_i[0] ^ accepted_age_q[0];
+  assign retry_distance  = accepted_age_q - tree_age;
+
+  assign age_hold_d      = tree_valid && ((retry_distance >= HOLD_DISTANCE) ||
+                           (age_step && (retry_distance == HOLD_DISTANCE - age_t'(1))));
+  assign age_hold_edge_d = tree_valid &&
+                           (retry_distance == (HOLD_DISTANCE - age_t'(1) - age_t'(age_step)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_age_q  <= '0;
+      age_hold_q      <= 1'b0;
+      age_hold_edge_q <= 1'b0;
+    end else begin
+      accepted_age_q  <= accept_age_i;
+      age_hold_q      <= age_hold_d;
+      age_hold_edge_q <= age_hold_edge_d;
+    end
+  end
+
+  assign age_hold_o      = age_hold_q;
+  assign age_hold_edge_o = age_hold_edge_q;
+
+  // ==========================================================================
   // Per-tag tables
   // ==========================================================================
   // A fresh (uncredited) send starts the tag over, so a retried tag that
@@ -325,6 +370,8 @@ module agl_fab_retry
   `AGL_COVER(c_limit, retry_event && limit_hit)
   `AGL_COVER(c_grant_waits_for_tree, (pending_q != '0) && any_retried && !winner_live)
   `AGL_COVER(c_two_grants_pending, pending_q > PENDING_WIDTH'(1))
+  `AGL_COVER(c_age_hold, age_hold_q)
+  `AGL_COVER(c_age_hold_edge, age_hold_edge_q && age_step)
 
   // The tag that leaves must map back to an entry that was retried
 `ifndef SYNTHESIS
@@ -336,6 +383,28 @@ module agl_fab_retry
 
   `AGL_ASSERT(a_reissue_tag_retried, reissue_valid_q |-> retried_prev_q[entry_of_tag(reissue_tag_q
                                      )])
+
+  // Every age that the tree or the recent slots compare lies less than half
+  // the range behind the youngest accepted age, so no two lie 2^15 apart
+  localparam age_t HALF_RANGE = age_t'(1) << (AGE_WIDTH - 1);
+
+  logic age_span_far;
+
+  always_comb begin
+    age_span_far = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (retried_q[entry] && (age_t'(accept_age_i - age_q[entry]) >= HALF_RANGE)) begin
+        age_span_far = 1'b1;
+      end
+    end
+    for (int unsigned slot = 0; slot < TREE_LATENCY; slot++) begin
+      if (recent_valid_q[slot] && (age_t'(accept_age_i - recent_age_q[slot]) >= HALF_RANGE)) begin
+        age_span_far = 1'b1;
+      end
+    end
+  end
+
+  `AGL_ASSERT(a_retry_age_span, !age_span_far)
 `endif
 
 endmodule

@@ -157,9 +157,12 @@ module agl_iocb
   order_stamp_t order_stamp;
   seq_t         commit_seq;
   contain_t     contain;
+  logic         aw_block_next;
   logic         ar_block_next;
   logic         seq_hold;
   logic         seq_hold_edge;
+  logic         age_hold;
+  logic         age_hold_edge;
 
   // tracker and record pools
   logic         trk_avail;
@@ -284,6 +287,10 @@ module agl_iocb
   // AXI front end
   // ==========================================================================
 
+  // The retry age hold stops AW like quiesce, and at its edge only after an AW
+  assign aw_block_next = cfg.quiesce_next || age_hold ||
+      (age_hold_edge && s_axi_awvalid_i && s_axi_awready_o);
+
   agl_axi_front #(
     .WR_TRACKERS (WR_TRACKERS),
     .LINE_RECORDS(LINE_RECORDS),
@@ -314,7 +321,7 @@ module agl_iocb
     .s_axi_bresp_o    (s_axi_bresp_o),
     .s_axi_bvalid_o   (s_axi_bvalid_o),
     .s_axi_bready_i   (s_axi_bready_i),
-    .aw_block_next_i  (cfg.quiesce_next),
+    .aw_block_next_i  (aw_block_next),
     .seq_hold_i       (seq_hold),
     .seq_hold_edge_i  (seq_hold_edge),
     .order_stamp_o    (order_stamp),
@@ -567,6 +574,7 @@ module agl_iocb
     .dato_reserve_i   (dato_reserve),
     .dato_valid_i     (dato_valid),
     .dato_i           (dato),
+    .accept_age_i     (order_stamp.age),
     .snp_valid_o      (snp_valid),
     .snp_ready_i      (snp_ready),
     .snp_o            (snp),
@@ -580,6 +588,8 @@ module agl_iocb
     .reissue_tag_o    (reissue_tag),
     .limit_valid_o    (limit_valid),
     .limit_tag_o      (limit_tag),
+    .age_hold_o       (age_hold),
+    .age_hold_edge_o  (age_hold_edge),
     .link_up_o        (link_up),
     .idle_o           (fabric_idle)
   );
