@@ -70,6 +70,7 @@ No. Case                                                                        
 25  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires.                                                                        medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts.                                                                                                               test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth-reduced
 26  A read is ordered but cannot leave the AR queue (read trackers full, RREADY low) while more than 32,768 strict AWs are accepted and committed. Compared modulo 2^16, the committed sequence then looks older than the stamp, the read is judged unordered again, a later window can fail it, and a_gate_ordered fires.           high     AWREADY is held while the accepted strict sequence is 2^14 or more ahead of the stamp of the oldest read in the AR queue (section 5.1 of the interface specification). The read engine flags the sequence one strict AW short of the hold, so the AW that reaches the limit still sets the next AWREADY. A held AW waits only for reads behind accepted strict AWs.   test_read_waits_across_sequence_wrap (fails, known issue), assertions a_stamp_distance, a_commit_stamp_distance and a_aw_seq_hold
 27  A containment window stays open while more than 32,768 strict AWs are accepted and fail. A later strict line then compares below the window's first number and commits OKAY while the window is open, and a read stamped above that number is answered from the fabric.                                                          high     The same hold also counts an open window's first number minus one, so at most 2^14 strict AWs enter a window before it is cleared. A closed window's numbers stay within 2^14+1 of the stamps they meet, because the window was bounded while it was open.                                                                                                            assertion a_window_distance, no directed test yet
+28  A write is retried, and its credit grant comes only after more than 32,768 AWs, most of them relaxed, have been accepted. A request retried meanwhile then compares modulo 2^16 as older than the write, and the bridge reissues it first, against rule 6 of the fabric protocol.                                                medium   AWREADY is held while a retried request waits and 2^14 AWs have been accepted after its own AW (section 3.5 of the interface specification, rule 6). The fabric engine measures the accepted AW count against the oldest age in its reissue tree. A request that waits as long without a retry, behind a slow grant or completion, is not bounded.                    test_retry_waits_across_age_wrap, assertion a_retry_age_span
 === ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== =========================================================================================================================================================================================================================================================================================================
 
 4. Review of the Changes
@@ -79,7 +80,7 @@ The specification changes of section 3 were reviewed against the
 requirements and the changed parts of the specification alone, without the
 rest of the design. The faults found, and their outcomes, are listed below.
 Cases were also worked through for the relaxed round robin, the ready flops at
-reset and head protection, and no fault was found there. Rows 26 and 27 came
+reset and head protection, and no fault was found there. Rows 26 to 28 came
 later and have not had this review.
 
 === ============================================================================================================================================================================================================================================================= ======== ============================================================================================================================================================================================ =================================================================================

@@ -129,7 +129,7 @@ Port                  Dir Width Description
 ``s_axi_awregion_i``  in  4     accepted and ignored
 ``s_axi_awuser_i``    in  1     1 marks a relaxed write, ignored when ``RELAXED_EN`` is 0
 ``s_axi_awvalid_i``   in  1     valid
-``s_axi_awready_o``   out 1     ready, low while no B slot is free, the AW input stage is full, AW is blocked by quiesce or the sequence hold applies
+``s_axi_awready_o``   out 1     ready, low while no B slot is free, the AW input stage is full, AW is blocked by quiesce or the sequence hold or retry hold applies
 ===================== === ===== =========================================================
 
 The write data and write response channels are listed below. W beats carry no
@@ -447,6 +447,14 @@ peer.
    one reissue, marked as credited. The bridge reissues its oldest retried
    request by AXI acceptance order, reads and writes together. A
    ``CRD_GRANT`` that finds nothing to reissue goes back as ``CRD_RETURN``.
+   Acceptance order is compared as a count of AWs modulo 2^16, so AWREADY
+   is held low while a retried request waits for its reissue and 2^14
+   (16,384) AWs have been accepted after its own AW, or for a read after the
+   youngest AW accepted before or with its AR. The hold applies to AWs of
+   both classes from the ninth cycle after the ``RETRY`` arrives, and it is
+   released within 10 cycles of the ``CRD_GRANT`` that reissues the request
+   when no other ``RETRY`` arrives meanwhile. The home must send that
+   ``CRD_GRANT`` in finite time (section 3.6), so the hold always ends.
 7. ``READ`` returns the line as it is at the home, after snooping any owner,
    this bridge included. The bridge keeps no copy, so a read never makes it an
    owner.
@@ -769,6 +777,7 @@ R across IDs                                      order free, beats may interlea
 two bridges writing one line                      home order, each bridge's commits visible in its DAT.O order
 window opening and clear in one cycle             the clear finds no open window and changes nothing, and the window stays open
 AW while a read waits behind 2^14 strict AWs      AW held until the read leaves the AR queue (section 5.1)
+AW while a retried request waits behind 2^14 AWs  AW held until the request is reissued (section 3.5, rule 6)
 ================================================= ===============================================================================
 
 8. Errors and Containment
@@ -1406,6 +1415,7 @@ test_read_after_contain_clear          reads after the clear with no new strict 
 test_read_waits_across_two_windows     a read stamped in a window waits at the gate while the window clears and a second opens                SLVERR
 test_read_waits_across_two_clears      a read stamped in a window waits at the gate while two windows open and clear                          SLVERR, and reads accepted after the last clear proceed
 test_read_waits_across_sequence_wrap   a read with stamp T cannot leave the AR queue (read trackers full, RREADY low) while strict AWs follow   AWs up to number T+2^14 accepted, none after until the read leaves, the read returns OKAY
+test_retry_waits_across_age_wrap       a strict write is retried, credit grants are withheld while 2^14+8 relaxed AWs follow, three retried   the 2^14 AWs after the write accepted and none after, AW again within 10 cycles of the ``CRD_GRANT``, reissues in acceptance order
 test_fixed_write_then_read             FIXED write then a read                                                                                B SLVERR, the read completes
 test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change nothing
 test_reset_skew_credits                the peer leaves reset cycles before or after the bridge                                                every lane gets its full credits
