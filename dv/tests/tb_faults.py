@@ -5,18 +5,18 @@
 import heapq
 import os
 import random
-from collections import Counter
+from collections import Counter, deque
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from cocotbext.axi import AxiBurstType
 
-from env import NODE_ID, Env
-from home import REQ_READ, HomeConfig
+from env import FIRE_AW, NODE_ID, Env
+from home import REQ_READ, RSPA_CRD_GRANT, RSPA_RETRY, HomeConfig, HomeNode
 from home_faults import (HELD, LOG_TYPE, READ_KINDS, WINDOW_KINDS, WRITE_KINDS, DenseHome, DenseRefModel,
                          MixHome, MixRefModel, clear_written, watch_clears)
-from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR
+from refmodel import BURST_INCR, LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
 from tb_control import (ERR_ALL, ERR_BIT, ERR_TYPE, build_cfg_expected, field, offset, open_test,
                         quiet_outputs)
@@ -1206,3 +1206,146 @@ async def test_fault_mix_dense(dut):
     await mix.finish()
     check(mix.counts["victims"] >= 10, f"only {mix.counts['victims']} victims were drawn")
     check(mix.own_failures() >= 3, f"only {mix.own_failures()} writes failed on their own")
+
+
+# ============================================================================
+# Retry across the age range
+# ============================================================================
+
+# AWs accepted after a retried request's own AW before AW is held (section 3.5, rule 6)
+AGE_HOLD = 1 << 14
+# Cycles from the CRD_GRANT on RSP.A until AWREADY may be high again
+HOLD_RELEASE = 10
+RETRY_BASE = 0x0000_6000_0000
+AGE_BULK_BASE = 0x0001_4000_0000
+AGE_WINDOW = 48
+AGE_OFFERS = 8
+AGE_HELD_CYCLES = 400
+HEAD_ID = 0xF0
+# Bulk AWs, counted after the head's AW, that the home also retries
+AGE_RETRIED = (100, 8_000, AGE_HOLD)
+
+
+class HeldCreditHome(HomeNode):
+    """Home whose credit grants wait until the test lets each one go."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.owed_grants = 0
+        self.retry_log = []
+        self.credit_log = []
+
+    def _retry(self, tag):
+        self.stats["retries"] += 1
+        self.owed_grants += 1
+        self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_RETRY, tag),
+                  lambda: self.retry_log.append((self.now, tag)))
+
+    def release_credit(self):
+        check(self.owed_grants > 0, "credit grant released with no RETRY owed")
+        self.owed_grants -= 1
+
+        def sent():
+            self.crd_tokens += 1
+            self.credit_log.append(self.now)
+
+        self.post("rspa", 0, ("rspa", RSPA_CRD_GRANT, 0), sent)
+
+
+@cocotb.test()
+async def test_retry_waits_across_age_wrap(dut):
+    # Rule tested: section 3.5 rule 6, AW held 2^14 AWs after a retried request, and reissue
+    # in acceptance order once the credit grants come
+    config = HomeConfig(grant_latency=(2, 8), comp_latency=(2, 8), retry_latency=(2, 2))
+    env = Env(dut, cocotb.RANDOM_SEED, config, writer="raw", max_cycles=80_000)
+    home = HeldCreditHome(dut, env.ref, config, env.seed, NODE_ID, bool(env.merge_en), env.log)
+    home.trace = env.trace
+    env.home = home
+    check(env.relaxed_en, "this test needs relaxed ordering")
+
+    aw_cycles = []
+    sample = env._monitor
+
+    def monitor():
+        sample()
+        if int(env.axi_fire.value) & FIRE_AW:
+            aw_cycles.append(env.cycle)
+
+    env._monitor = monitor
+    await env.start()
+    await env.until(lambda: int(dut.bridge_link_active.value), 50)
+
+    def bulk_addr(position):
+        return AGE_BULK_BASE + (position - 1) * LINE_BYTES
+
+    head_line = line_of(RETRY_BASE)
+    retried_lines = [head_line] + [line_of(bulk_addr(position)) for position in AGE_RETRIED]
+    config.retry_lines = set(retried_lines)
+
+    def write(awid, addr, relaxed):
+        return env.raw_write(awid, addr, 0, 6, BURST_INCR, env.beats_for(addr, 0, 6, BURST_INCR),
+                             user=int(relaxed))
+
+    # The strict head is retried, and its credit grant is kept back
+    head = write(HEAD_ID, RETRY_BASE, relaxed=False)
+    await env.until(lambda: home.retry_log, 200)
+    env.log.info("head RETRY in cycle %d", home.retry_log[0][0])
+
+    # Relaxed single-line AWs, each retried one on an ID of its own so that no B waits behind it
+    pending = deque()
+    retried = {}
+    offered = []
+    for position in range(1, AGE_HOLD + AGE_OFFERS + 1):
+        if position <= AGE_HOLD:
+            while len(pending) >= AGE_WINDOW:
+                resp = await pending.popleft().wait()
+                check(resp == RESP_OKAY, f"bulk write: BRESP {resp}")
+        if position in AGE_RETRIED:
+            retried[position] = write(HEAD_ID + 1 + AGE_RETRIED.index(position), bulk_addr(position), True)
+        elif position <= AGE_HOLD:
+            pending.append(write(position % 8, bulk_addr(position), True))
+        else:
+            offered.append(write(position % 8, bulk_addr(position), True))
+    while pending:
+        resp = await pending.popleft().wait()
+        check(resp == RESP_OKAY, f"bulk write: BRESP {resp}")
+    await env.until(lambda: len(home.retry_log) == len(retried_lines), 200)
+    await env.wait_cycles(AGE_HELD_CYCLES)
+
+    # The head's AW and the 2^14 AWs after it are accepted, and no AW after them
+    check(len(aw_cycles) == 1 + AGE_HOLD,
+          f"{len(aw_cycles)} AWs accepted while the head waited for its credit grant, "
+          f"the hold must stop them at {1 + AGE_HOLD}")
+    credited = [addr for _, addr, _, flag in home.request_log if flag]
+    check(not credited, f"credited requests for lines {credited} before any credit grant")
+    env.log.info("AW held after %d AWs, the last in cycle %d", len(aw_cycles), aw_cycles[-1])
+
+    # The first credit grant reissues the head, which ends the hold
+    home.release_credit()
+    await env.until(lambda: home.credit_log, 50)
+    released = home.credit_log[0]
+    await env.until(lambda: len(aw_cycles) > 1 + AGE_HOLD, 200)
+    resumed = aw_cycles[1 + AGE_HOLD]
+    env.log.info("CRD_GRANT in cycle %d, AW resumed in cycle %d", released, resumed)
+    check(resumed <= released + HOLD_RELEASE,
+          f"AW resumed in cycle {resumed}, more than {HOLD_RELEASE} cycles after the CRD_GRANT "
+          f"in cycle {released}")
+
+    # The younger retried writes are reissued after the head, oldest first
+    for _ in AGE_RETRIED:
+        home.release_credit()
+    await env.until(lambda: sum(1 for entry in home.request_log if entry[3]) == len(retried_lines), 500)
+    credited = [addr for _, addr, _, flag in home.request_log if flag]
+    check(credited == retried_lines,
+          f"credited requests for lines {[hex(addr) for addr in credited]}, expected "
+          f"{[hex(addr) for addr in retried_lines]}")
+
+    # Every write completes, and the reference model checks the data
+    check(await head.wait() == RESP_OKAY, "head write")
+    for position, event in retried.items():
+        resp = await event.wait()
+        check(resp == RESP_OKAY, f"retried write {position}: BRESP {resp}")
+    for event in offered:
+        resp = await event.wait()
+        check(resp == RESP_OKAY, f"held write: BRESP {resp}")
+    await env.finish()

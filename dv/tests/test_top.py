@@ -160,6 +160,7 @@ CASES += [("tb_review", "test_read_held_past_clear_relaxed_fail", build_name, 62
           for build_name in ("small", "small_no_merge")]
 CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
           for build_name in ("small", "small_no_relaxed")]
+CASES += [("tb_faults", "test_retry_waits_across_age_wrap", "small", 63)]
 
 # Dense fault mix: overlapping windows, clears under traffic, faults on shared lines. Seeds from
 # make regress: a quiesce acknowledged with a snoop in flight to a line whose CANCEL had left
