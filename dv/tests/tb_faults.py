@@ -1275,6 +1275,9 @@ async def test_retry_waits_across_age_wrap(dut):
     await env.start()
     await env.until(lambda: int(dut.bridge_link_active.value), 50)
 
+    # The head waits far longer than the reset timeout
+    await env.apb.write(offset("TIMEOUT"), 0)
+
     def bulk_addr(position):
         return AGE_BULK_BASE + (position - 1) * LINE_BYTES
 
@@ -1325,7 +1328,9 @@ async def test_retry_waits_across_age_wrap(dut):
     await env.until(lambda: home.credit_log, 50)
     released = home.credit_log[0]
     await env.until(lambda: len(aw_cycles) > 1 + AGE_HOLD, 200)
-    resumed = aw_cycles[1 + AGE_HOLD]
+
+    # The home logs the cycle in which it drives, and the monitor the edge that ends a cycle
+    resumed = aw_cycles[1 + AGE_HOLD] - 1
     env.log.info("CRD_GRANT in cycle %d, AW resumed in cycle %d", released, resumed)
     check(resumed <= released + HOLD_RELEASE,
           f"AW resumed in cycle {resumed}, more than {HOLD_RELEASE} cycles after the CRD_GRANT "
