@@ -227,8 +227,8 @@ module agl_fab_retry
   logic age_hold_edge_d;
 
   // The accepted age steps by at most one, so bit 0 shows an AW
-  assign age_step        = accept_age_i[0] ^ accepted_age_q[0];
-  assign retry_distance  = accepted_age_q - tree_age;
+  assign age_step = accept_age_i[0] ^ accepted_age_q[0];
+  assign retry_distance = accepted_age_q - tree_age;
 
   assign age_hold_d      = tree_valid && ((retry_distance >= HOLD_DISTANCE) ||
                            (age_step && (retry_distance == HOLD_DISTANCE - age_t'(1))));
