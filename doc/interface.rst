@@ -447,14 +447,15 @@ peer.
    one reissue, marked as credited. The bridge reissues its oldest retried
    request by AXI acceptance order, reads and writes together. A
    ``CRD_GRANT`` that finds nothing to reissue goes back as ``CRD_RETURN``.
-   Acceptance order is compared as a count of AWs modulo 2^16, so AWREADY
-   is held low while a retried request waits for its reissue and 2^14
-   (16,384) AWs have been accepted after its own AW, or for a read after the
-   youngest AW accepted before or with its AR. The hold applies to AWs of
-   both classes from the ninth cycle after the ``RETRY`` arrives, and it is
-   released within 10 cycles of the ``CRD_GRANT`` that reissues the request
-   when no other ``RETRY`` arrives meanwhile. The home must send that
-   ``CRD_GRANT`` in finite time (section 3.6), so the hold always ends.
+   Acceptance order is compared as a count of AWs modulo 2^16, so AWREADY is
+   held low while a retried request waits for its reissue and 2^14 (16,384) AWs
+   have been accepted after its own AW, or for a read after the youngest AW
+   accepted before or with its AR (after reset if there is none). The hold
+   applies to AWs of both classes from the ninth cycle after the ``RETRY``
+   arrives. The request stops holding AWREADY within 10 cycles of the
+   ``CRD_GRANT`` that reissues it, when no other ``RETRY`` arrives meanwhile.
+   The home must send that ``CRD_GRANT`` in finite time (section 3.6), so the
+   hold always ends.
 7. ``READ`` returns the line as it is at the home, after snooping any owner,
    this bridge included. The bridge keeps no copy, so a read never makes it an
    owner.
@@ -1415,7 +1416,7 @@ test_read_after_contain_clear          reads after the clear with no new strict 
 test_read_waits_across_two_windows     a read stamped in a window waits at the gate while the window clears and a second opens                SLVERR
 test_read_waits_across_two_clears      a read stamped in a window waits at the gate while two windows open and clear                          SLVERR, and reads accepted after the last clear proceed
 test_read_waits_across_sequence_wrap   a read with stamp T cannot leave the AR queue (read trackers full, RREADY low) while strict AWs follow   AWs up to number T+2^14 accepted, none after until the read leaves, the read returns OKAY
-test_retry_waits_across_age_wrap       a strict write is retried, credit grants are withheld while 2^14+8 relaxed AWs follow, three retried   the 2^14 AWs after the write accepted and none after, AW again within 10 cycles of the ``CRD_GRANT``, reissues in acceptance order
+test_retry_waits_across_age_wrap       a read, then a strict write retried, credit grants withheld while 2^14+8 relaxed AWs follow, 3 retried 2^14 AWs accepted and none after, one more after the read's reissue, AW again within 10 cycles of each ``CRD_GRANT``, reissues in acceptance order
 test_fixed_write_then_read             FIXED write then a read                                                                                B SLVERR, the read completes
 test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change nothing
 test_reset_skew_credits                the peer leaves reset cycles before or after the bridge                                                every lane gets its full credits

@@ -1212,7 +1212,7 @@ async def test_fault_mix_dense(dut):
 # Retry across the age range
 # ============================================================================
 
-# AWs accepted after a retried request's own AW before AW is held (section 3.5, rule 6)
+# AWs accepted after a retried request's reference AW before AW is held (section 3.5, rule 6)
 AGE_HOLD = 1 << 14
 # Cycles from the CRD_GRANT on RSP.A until AWREADY may be high again
 HOLD_RELEASE = 10
@@ -1222,6 +1222,7 @@ AGE_WINDOW = 48
 AGE_OFFERS = 8
 AGE_HELD_CYCLES = 400
 HEAD_ID = 0xF0
+READ_ID = 0x0F
 # Bulk AWs, counted after the head's AW, that the home also retries
 AGE_RETRIED = (100, 8_000, AGE_HOLD)
 
@@ -1251,12 +1252,19 @@ class HeldCreditHome(HomeNode):
 
         self.post("rspa", 0, ("rspa", RSPA_CRD_GRANT, 0), sent)
 
+    def credited(self):
+        """Lines of credited requests, reads and writes, in arrival order."""
+        writes = [(cycle, addr) for cycle, addr, _, flag in self.request_log if flag]
+        reads = [(cycle, addr) for cycle, addr, _, _ in self.read_log]
+        return [addr for _, addr in sorted(writes + reads)]
+
 
 @cocotb.test()
 async def test_retry_waits_across_age_wrap(dut):
-    # Rule tested: section 3.5 rule 6, AW held 2^14 AWs after a retried request, and reissue
-    # in acceptance order once the credit grants come
-    config = HomeConfig(grant_latency=(2, 8), comp_latency=(2, 8), retry_latency=(2, 2))
+    # Rule tested: section 3.5 rule 6, AW held 2^14 AWs after the oldest retried request, and
+    # reissue in acceptance order, reads and writes together, as the credit grants come
+    config = HomeConfig(grant_latency=(2, 8), read_latency=(2, 8), comp_latency=(2, 8),
+                        retry_latency=(2, 2))
     env = Env(dut, cocotb.RANDOM_SEED, config, writer="raw", max_cycles=80_000)
     home = HeldCreditHome(dut, env.ref, config, env.seed, NODE_ID, bool(env.merge_en), env.log)
     home.trace = env.trace
@@ -1281,71 +1289,97 @@ async def test_retry_waits_across_age_wrap(dut):
     def bulk_addr(position):
         return AGE_BULK_BASE + (position - 1) * LINE_BYTES
 
-    head_line = line_of(RETRY_BASE)
-    retried_lines = [head_line] + [line_of(bulk_addr(position)) for position in AGE_RETRIED]
-    config.retry_lines = set(retried_lines)
-
     def write(awid, addr, relaxed):
         return env.raw_write(awid, addr, 0, 6, BURST_INCR, env.beats_for(addr, 0, 6, BURST_INCR),
                              user=int(relaxed))
 
-    # The strict head is retried, and its credit grant is kept back
-    head = write(HEAD_ID, RETRY_BASE, relaxed=False)
+    # A read accepted before any AW is retried, so 2^14 AWs in all may follow it
+    read_addr = RETRY_BASE + PAGE
+    config.retry_rate = 1.0
+    read = env.read_nowait(read_addr, LINE_BYTES, arid=READ_ID)
     await env.until(lambda: home.retry_log, 200)
-    env.log.info("head RETRY in cycle %d", home.retry_log[0][0])
+    config.retry_rate = 0.0
+
+    # The strict head is retried next
+    head_line = line_of(RETRY_BASE)
+    retried_lines = [line_of(read_addr), head_line] + [line_of(bulk_addr(position))
+                                                       for position in AGE_RETRIED]
+    config.retry_lines = set(retried_lines[1:])
+    head = write(HEAD_ID, RETRY_BASE, relaxed=False)
+    await env.until(lambda: len(home.retry_log) == 2, 200)
+    env.log.info("read RETRY in cycle %d, head RETRY in cycle %d", home.retry_log[0][0],
+                 home.retry_log[1][0])
 
     # Relaxed single-line AWs, each retried one on an ID of its own so that no B waits behind it
     pending = deque()
     retried = {}
     offered = []
     for position in range(1, AGE_HOLD + AGE_OFFERS + 1):
-        if position <= AGE_HOLD:
+        if position < AGE_HOLD:
             while len(pending) >= AGE_WINDOW:
                 resp = await pending.popleft().wait()
                 check(resp == RESP_OKAY, f"bulk write: BRESP {resp}")
         if position in AGE_RETRIED:
             retried[position] = write(HEAD_ID + 1 + AGE_RETRIED.index(position), bulk_addr(position), True)
-        elif position <= AGE_HOLD:
+        elif position < AGE_HOLD:
             pending.append(write(position % 8, bulk_addr(position), True))
         else:
             offered.append(write(position % 8, bulk_addr(position), True))
     while pending:
         resp = await pending.popleft().wait()
         check(resp == RESP_OKAY, f"bulk write: BRESP {resp}")
-    await env.until(lambda: len(home.retry_log) == len(retried_lines), 200)
+    await env.until(lambda: len(home.retry_log) == len(retried_lines) - 1, 200)
     await env.wait_cycles(AGE_HELD_CYCLES)
 
-    # The head's AW and the 2^14 AWs after it are accepted, and no AW after them
-    check(len(aw_cycles) == 1 + AGE_HOLD,
-          f"{len(aw_cycles)} AWs accepted while the head waited for its credit grant, "
-          f"the hold must stop them at {1 + AGE_HOLD}")
-    credited = [addr for _, addr, _, flag in home.request_log if flag]
-    check(not credited, f"credited requests for lines {credited} before any credit grant")
+    # The head's AW and the bulk AWs up to 2^14 AWs in all are accepted, and no AW after them
+    check(len(aw_cycles) == AGE_HOLD,
+          f"{len(aw_cycles)} AWs accepted while the read waited for its credit grant, "
+          f"the hold must stop them at {AGE_HOLD}")
+    check(not home.credited(), f"credited requests for lines {home.credited()} before any credit grant")
     env.log.info("AW held after %d AWs, the last in cycle %d", len(aw_cycles), aw_cycles[-1])
 
-    # The first credit grant reissues the head, which ends the hold
-    home.release_credit()
-    await env.until(lambda: home.credit_log, 50)
-    released = home.credit_log[0]
-    await env.until(lambda: len(aw_cycles) > 1 + AGE_HOLD, 200)
+    async def release(accepted):
+        """One credit grant, then the cycle in which the next AW was accepted."""
+        sent = len(home.credit_log)
+        home.release_credit()
+        await env.until(lambda: len(home.credit_log) > sent, 50)
+        granted = home.credit_log[sent]
+        await env.until(lambda: len(aw_cycles) > accepted, 200)
 
-    # The home logs the cycle in which it drives, and the monitor the edge that ends a cycle
-    resumed = aw_cycles[1 + AGE_HOLD] - 1
-    env.log.info("CRD_GRANT in cycle %d, AW resumed in cycle %d", released, resumed)
-    check(resumed <= released + HOLD_RELEASE,
-          f"AW resumed in cycle {resumed}, more than {HOLD_RELEASE} cycles after the CRD_GRANT "
-          f"in cycle {released}")
+        # The home logs the cycle in which it drives, and the monitor the edge that ends a cycle
+        resumed = aw_cycles[accepted] - 1
+        env.log.info("CRD_GRANT in cycle %d, AW %d accepted in cycle %d", granted, accepted + 1, resumed)
+        check(resumed <= granted + HOLD_RELEASE,
+              f"AW resumed in cycle {resumed}, more than {HOLD_RELEASE} cycles after the CRD_GRANT "
+              f"in cycle {granted}")
+
+    # The first credit grant reissues the read. The head is now the oldest, one AW older than the
+    # read's reference, so exactly one more AW is accepted.
+    await release(AGE_HOLD)
+    await env.wait_cycles(AGE_HELD_CYCLES)
+    check(home.credited() == retried_lines[:1],
+          f"credited requests for lines {[hex(addr) for addr in home.credited()]} after the first "
+          f"credit grant, expected the read of line {retried_lines[0]:#x}")
+    check(len(aw_cycles) == AGE_HOLD + 1,
+          f"{len(aw_cycles)} AWs accepted while the head waited, the hold must stop them at "
+          f"{AGE_HOLD + 1}")
+
+    # The second reissues the head and ends the hold
+    await release(AGE_HOLD + 1)
 
     # The younger retried writes are reissued after the head, oldest first
+    await env.until(lambda: len(home.retry_log) == len(retried_lines), 200)
     for _ in AGE_RETRIED:
         home.release_credit()
-    await env.until(lambda: sum(1 for entry in home.request_log if entry[3]) == len(retried_lines), 500)
-    credited = [addr for _, addr, _, flag in home.request_log if flag]
+    await env.until(lambda: len(home.credited()) == len(retried_lines), 500)
+    credited = home.credited()
     check(credited == retried_lines,
           f"credited requests for lines {[hex(addr) for addr in credited]}, expected "
           f"{[hex(addr) for addr in retried_lines]}")
 
-    # Every write completes, and the reference model checks the data
+    # Every transfer completes, and the reference model checks the data
+    await read.wait()
+    check(int(read.data.resp) == RESP_OKAY, f"retried read: RRESP {int(read.data.resp)}")
     check(await head.wait() == RESP_OKAY, "head write")
     for position, event in retried.items():
         resp = await event.wait()
