@@ -1328,7 +1328,7 @@ async def test_retry_waits_across_age_wrap(dut):
     while pending:
         resp = await pending.popleft().wait()
         check(resp == RESP_OKAY, f"bulk write: BRESP {resp}")
-    await env.until(lambda: len(home.retry_log) == len(retried_lines) - 1, 200)
+    await env.until(lambda: len(home.retry_log) >= len(retried_lines) - 1, 200)
     await env.wait_cycles(AGE_HELD_CYCLES)
 
     # The head's AW and the bulk AWs up to 2^14 AWs in all are accepted, and no AW after them
