@@ -162,6 +162,7 @@ CASES += [("tb_review", name, "small", 63) for name in
           ("test_long_open_window", "test_aw_ready_with_room_in_window")]
 CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
           for build_name in ("small", "small_no_relaxed")]
+CASES += [("tb_faults", "test_retry_waits_across_age_wrap", "small", 63)]
 
 # Dense fault mix: overlapping windows, clears under traffic, faults on shared lines. Seeds from
 # make regress: a quiesce acknowledged with a snoop in flight to a line whose CANCEL had left
