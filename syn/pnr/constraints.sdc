@@ -51,6 +51,7 @@ set net_points {
   agl_axi_front        {order_stamp_o}                                  0.72
   agl_rd_engine        {order_stamp_i}                                  0.72
   agl_wr_order         {strict_seq_i}                                   0.72
+  agl_fab_engine       {accept_age_i}                                   0.72
 
   agl_wr_order         {retire_valid_o retire_o}                        0.22
   agl_snoop_hazard     {retire_valid_i retire_i}                        0.22
