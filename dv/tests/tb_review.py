@@ -3,7 +3,8 @@
 # ============================================================================
 
 import warnings
-from collections import deque
+from collections import Counter, deque
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -736,16 +737,54 @@ WINDOW_HELD_CYCLES = 2_000
 # A window cleared in cycle m holds AWREADY low up to cycle m+3
 RELEASE_AFTER_CLEAR = 4
 
-# AWREADY is a flop set from the room of the cycle before, so a stall within this many cycles
-# of a nearly full B slot pool or of two AWs owed their W beats is not counted as one with room
-ROOM_CYCLES = 4
+# The line walker holds one AW and the input stage two more
+AW_WAITING = 3
 
 # Strict writes pushed into an open window to look for AW stalls with room
 ROOM_WRITES = 1_000
 
 
+@dataclass(frozen=True)
+class WritePorts:
+    """AXI write ports of one cycle, sampled at the falling edge."""
+
+    aw_ready: int
+    aw_valid: int
+    aw_fire: bool
+    w_valid: int
+    w_ready: int
+    w_fire: bool
+    w_last: bool
+    b_fire: bool
+    ar_fire: bool
+    quiesce: int
+    strict: int
+
+
+@dataclass
+class AwRoom:
+    """AWREADY against the rules of the specification, cycle by cycle."""
+
+    stalls: list
+    excused: Counter
+    overfull: list
+    waiting_least: dict
+    waiting_most: dict
+    owed: dict
+    outstanding: dict
+
+
+def ctrl_written(dut):
+    """Byte 0 of an APB write to CTRL that completes in this cycle, or None."""
+    if not (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value)
+            and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) & ~3 == HDR["CTRL_OFFSET"]
+            and int(dut.apb_pstrb.value) & 1):
+        return None
+    return int(dut.apb_pwdata.value) & 0xFF
+
+
 class AwProbe:
-    """Falling-edge record of the AW channel and of clears, with the test's own strict count."""
+    """Falling-edge record of the AXI write ports and of clears, with the test's own strict count."""
 
     def __init__(self, ctl):
         self.dut = ctl.dut
@@ -753,16 +792,41 @@ class AwProbe:
         self.strict = 0
         self.handshakes = []
         self.cycles = {}
+        self.ports = {}
+        self.quiesce_bit = 0
         self.clears = []
+        check(not ctl.watch.count["aw"], "the AW probe must see every AW of the test")
         ctl.watch.checks.append(self.sample)
 
     def sample(self, watch):
         dut = self.dut
         valid = int(dut.s_axi_awvalid.value)
         ready = int(dut.s_axi_awready.value)
+        w_valid = int(dut.s_axi_wvalid.value)
+        w_ready = int(dut.s_axi_wready.value)
         count = watch.count
         self.cycles[watch.cycle] = (valid, ready, self.strict, count["aw"] - count["b"],
-                                    count["aw"] - count["w"], int(dut.s_axi_wready.value))
+                                    count["aw"] - count["w"], w_ready)
+
+        # CTRL.QUIESCE acts from the cycle of the write that completes
+        written = ctrl_written(dut)
+        if written is not None:
+            self.quiesce_bit = written & HDR["CTRL_QUIESCE_MASK"]
+        w_fire = bool(w_valid and w_ready)
+        self.ports[watch.cycle] = WritePorts(
+            aw_ready=ready,
+            aw_valid=valid,
+            aw_fire=bool(valid and ready),
+            w_valid=w_valid,
+            w_ready=w_ready,
+            w_fire=w_fire,
+            w_last=w_fire and bool(int(dut.s_axi_wlast.value)),
+            b_fire=bool(int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value)),
+            ar_fire=bool(int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value)),
+            quiesce=int(dut.quiesce_req.value) | self.quiesce_bit,
+            strict=self.strict,
+        )
+
         if valid and ready:
             number = None
             if not (self.relaxed_en and int(dut.s_axi_awuser.value) & 1):
@@ -772,18 +836,95 @@ class AwProbe:
         if clear_written(dut):
             self.clears.append(watch.cycle)
 
-    def stalls_with_room(self, below, b_slots):
-        """AW stall cycles before strict number `below` with B slots free and at most one AW owed its W beat."""
-        stalls, excused = [], 0
-        for cycle, (valid, ready, strict, *_) in self.cycles.items():
-            if not valid or ready or strict >= below:
-                continue
-            recent = [self.cycles.get(earlier) for earlier in range(cycle - ROOM_CYCLES, cycle + 1)]
-            if all(entry is not None and entry[3] < b_slots - 1 and entry[4] <= 1 for entry in recent):
-                stalls.append(cycle)
+    def room(self, below, b_slots):
+        """Every AWREADY-low cycle that no rule excuses, with the AW count `below` as the sequence hold point."""
+        cycles = sorted(self.ports)
+        check(cycles == list(range(cycles[0], cycles[-1] + 1)), "the AW probe missed a cycle")
+        first, end = cycles[0], cycles[-1] + 1
+        check(not any(self.ports[cycle].ar_fire for cycle in cycles),
+              "an AR was accepted in the record, and the probe models no read reference of the sequence hold")
+
+        # AW and last W beat handshakes, in acceptance order
+        accepted, last_beats = [], []
+        aw_before, b_before, owed = {}, {}, {}
+        returned = 0
+        for cycle in cycles:
+            port = self.ports[cycle]
+            aw_before[cycle] = len(accepted)
+            b_before[cycle] = returned
+            owed[cycle] = len(accepted) - len(last_beats)
+            if port.w_fire:
+                check(owed[cycle] > 0, f"cycle {cycle}: W beat accepted with no earlier AW owed it")
+                if port.w_last:
+                    last_beats.append(cycle)
+            if port.aw_fire:
+                accepted.append(cycle)
+            if port.b_fire:
+                returned += 1
+
+        # The cycle at which a B handshake frees its slot is not given, so a B counts from the cycle after
+        def b_full(cycle):
+            return aw_before[cycle] - b_before[max(cycle - 1, first)] >= b_slots
+
+        # The walked AW's last beat may wait in the W register while WREADY is low with a beat owed,
+        # and the walker may wait while no B slot is free
+        def may_hold(cycle):
+            port = self.ports[cycle]
+            return (not port.w_ready and owed[cycle] > 0) or b_full(cycle)
+
+        release = {end: end}
+        for cycle in reversed(cycles):
+            release[cycle] = release[cycle + 1] if may_hold(cycle) else cycle
+
+        # AWs in the walker and input stage, from the cycle after the AW handshake up to the edge
+        # at which the walker sees the last beat, at the earliest and at the latest
+        least_steps = [0] * (end - first + 2)
+        most_steps = [0] * (end - first + 2)
+        for index, taken in enumerate(accepted):
+            if index < len(last_beats):
+                seen_least = last_beats[index] + 1
+                seen_most = release[min(seen_least, end)]
             else:
-                excused += 1
-        return stalls, excused
+                seen_least = seen_most = end
+            for steps, seen in ((least_steps, seen_least), (most_steps, seen_most)):
+                steps[taken + 1 - first] += 1
+                steps[min(seen, end) + 1 - first] -= 1
+        waiting_least, waiting_most = {}, {}
+        least = most = 0
+        for cycle in cycles:
+            least += least_steps[cycle - first]
+            most += most_steps[cycle - first]
+            waiting_least[cycle] = least
+            waiting_most[cycle] = most
+
+        # AWREADY low only for a full input stage, no B slot, quiesce or the sequence hold
+        result = AwRoom(stalls=[], excused=Counter(), overfull=[], waiting_least=waiting_least,
+                        waiting_most=waiting_most, owed=owed,
+                        outstanding={cycle: aw_before[cycle] - b_before[cycle] for cycle in cycles})
+        for cycle in cycles:
+            port = self.ports[cycle]
+            if port.aw_fire and waiting_least[cycle] >= AW_WAITING:
+                result.overfull.append(cycle)
+            if port.aw_ready:
+                continue
+            if waiting_least[cycle] >= AW_WAITING:
+                result.excused["input stage full"] += 1
+            elif waiting_most[cycle] >= AW_WAITING:
+                result.excused["input stage full behind a held W beat"] += 1
+            elif b_full(cycle):
+                result.excused["no B slot free"] += 1
+            elif cycle > first and self.ports[cycle - 1].quiesce:
+                result.excused["quiesce"] += 1
+            elif port.strict >= below:
+                result.excused["sequence hold"] += 1
+            else:
+                result.stalls.append(cycle)
+        return result
+
+    def stalls_with_room(self, below, b_slots):
+        """AWREADY-low cycles that no rule excuses, and the number of excused ones."""
+        result = self.room(below, b_slots)
+        return result.stalls, sum(result.excused.values())
 
 
 async def open_window_at_two(ctl, probe, base):
@@ -898,8 +1039,9 @@ async def test_long_open_window(dut):
 async def test_aw_ready_with_room_in_window(dut):
     # Rule tested: AWREADY is low only while no B slot is free, the AW input stage is full, quiesce
     # holds AW or the sequence hold applies. Inside an open window every strict line sends a request
-    # and a CANCEL on REQ.W, so the write side runs short of lines and WREADY falls, but with B slots
-    # free and at most one AW owed its W beat the input stage has room.
+    # and a CANCEL on REQ.W, so the write side runs short of lines and WREADY falls. The walked AW's
+    # last beat can then wait in the W register and keep the next AW in the input stage, which the
+    # ports show as WREADY low with a beat owed, and every other AWREADY-low cycle is a fault.
     ctl = await review_test(dut)
     base = 0x0000_0E40_0000
     bulk_base = 0x0001_8000_0000
@@ -915,13 +1057,22 @@ async def test_aw_ready_with_room_in_window(dut):
             await window_write_done(ctl, pending)
     check(probe.strict == first + ROOM_WRITES, f"{probe.strict} strict AWs accepted")
 
-    stalls, excused = probe.stalls_with_room(first + SEQ_HOLD - 1, params["B_SLOTS"])
-    ctl.env.log.info("%d AW stall cycles with room, %d without", len(stalls), excused)
-    if stalls:
-        _, _, strict, outstanding, owed, wready = probe.cycles[stalls[0]]
-        note(ctl, f"AWREADY low in {len(stalls)} cycles with room, first in cycle {stalls[0]} after strict "
-                     f"number {strict}, with {outstanding} B outstanding of {params['B_SLOTS']}, {owed} AW owed "
-                     f"its W beat and WREADY {wready}")
+    # AWREADY against the input stage, B slot, quiesce and sequence hold rules
+    room = probe.room(first + SEQ_HOLD - 1, params["B_SLOTS"])
+    ctl.env.log.info("AWREADY low in %d cycles with room and %d without (%s), largest B count %d",
+                     len(room.stalls), sum(room.excused.values()),
+                     ", ".join(f"{count} {reason}" for reason, count in sorted(room.excused.items())),
+                     max(room.outstanding.values()))
+    for name, cycles in (("low with room", room.stalls), ("high with the input stage full", room.overfull)):
+        if not cycles:
+            continue
+        cycle = cycles[0]
+        port = probe.ports[cycle]
+        note(ctl, f"AWREADY {name} in {len(cycles)} cycles, first in cycle {cycle} after strict number "
+                  f"{port.strict}, with {room.outstanding[cycle]} B outstanding of {params['B_SLOTS']}, "
+                  f"{room.waiting_least[cycle]} to {room.waiting_most[cycle]} AWs in the walker and input "
+                  f"stage, {room.owed[cycle]} AWs owed a W beat, WVALID {port.w_valid} and WREADY {port.w_ready}")
+
     await clear(ctl, first + ROOM_WRITES)
     check(await ctl.write_line(bulk_base, awid=2) == RESP_OKAY, "strict write after the clear")
     check(await ctl.read_line(bulk_base, arid=3) == RESP_OKAY, "read after the clear")
