@@ -142,7 +142,7 @@ Port                  Dir Width Description
 ``s_axi_wstrb_i``     in  64    byte strobes
 ``s_axi_wlast_i``     in  1     last beat of the burst
 ``s_axi_wvalid_i``    in  1     valid
-``s_axi_wready_o``    out 1     ready, low until the beat's AW is accepted and while no tracker or record is free
+``s_axi_wready_o``    out 1     ready, low until the beat's AW is accepted and while the W input stage is full
 ``s_axi_bid_o``       out 8     write ID
 ``s_axi_bresp_o``     out 2     0 OKAY or 2 SLVERR
 ``s_axi_bvalid_o``    out 1     valid
@@ -517,15 +517,18 @@ after reset gets number 1.
 
 The line walker holds the AW whose W beats are being taken, and up to two
 more AWs wait in the AW input stage, so at most three accepted AWs wait for W
-beats. AWREADY is low while the input stage holds two AWs. W beats are
-registered before the walker sees them, so the walker takes the next AW from
-the input stage at the edge after the one at which the last W beat of the
-walked AW is accepted, or at a later edge while no B slot is free. That beat
-can also wait in the W register, and the next AW with it, while its line
-waits for a write tracker or a line record, while the merge engine holds the
-write port of the data buffer, or while the previous closed line has not
-been taken by the snoop unit. AWREADY is high again from the cycle after the
-walker takes it, unless another rule of this section holds it low.
+beats. AWREADY is low while the input stage holds two AWs. W beats pass
+through a two-entry W input stage, from which the walker takes at most one
+beat per cycle. It takes a beat once the beat's line holds a write tracker
+and a line record, the merge engine does not hold the write port of the data
+buffer, and, for the last beat of a line, the previous closed line has been
+taken by the snoop unit. The walker takes the next AW from the input stage
+at the edge at which it takes the last beat of the walked AW, or at a later
+edge while no B slot is free, so at the earliest at the edge after the one at
+which that beat is accepted. AWREADY is high again from the cycle after the
+walker takes it, unless another rule of this section holds it low. WREADY is
+low while the W input stage holds two beats and while no accepted AW is owed
+a beat.
 
 The address of every beat follows the AXI rules for INCR and WRAP bursts,
 including an unaligned first beat and narrow sizes. Each beat is written into
@@ -533,8 +536,7 @@ the line's buffer slot with WSTRB as the byte enables, because the AXI data
 lanes are the line's byte positions. Strobes must be zero outside the beat's
 active lanes. The line's mask is the OR of the strobes of its beats. A line
 closes when the next beat of the burst falls in another line, or at WLAST.
-A line takes a write tracker and a line record at its first beat, and WREADY
-is low while either pool is empty.
+A line takes a write tracker and a line record at its first beat.
 
 A WRAP burst that comes back to its first line makes a second line for it.
 For example, 32-byte beats starting at offset 0x20 in a 128-byte wrap touch
