@@ -43,7 +43,8 @@ through a per-ID reorder buffer. The specification is `doc/interface.rst`.
   a retry limit, timeouts with orphan records, and containment windows of
   strict sequence numbers after a failed write. AW acceptance is held before
   the 16-bit strict sequence can run half its range past a waiting read or an
-  open window.
+  open window, and before the 16-bit AW count can run half its range past a
+  retried request that waits for its credit grant.
 - Partial-line merge engine (`MERGE_EN`) and relaxed ordering (`RELAXED_EN`),
   each removable at build time.
 - APB4 registers with an 8-entry error log, interrupt, and a quiesce-and-drain
@@ -248,7 +249,7 @@ listed in the runners' known-issue lists.
 | Item | Reason |
 |---|---|
 | merge window not reachable at the ports | a snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the ordering engine's unit tests and proof, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof does not model. |
-| retry ages | the 16-bit ages that order retried requests are compared modulo 2^16 and the sequence hold does not bound them, so a request retried while 32,768 or more mostly relaxed AWs are accepted can be reissued out of age order. Every retried request is still reissued on its own credit grant. |
+| retry ages | AW acceptance is held while a retried request waits and 16,384 AWs have been accepted since its own AW (section 3.5 of the specification), which `test_retry_waits_across_age_wrap` checks. The hold bounds only requests that have been retried. A request that waits 32,768 or more AWs before its first `RETRY` (behind a slow grant or `COMP`, in a same-line chain or in the AR queue while relaxed traffic flows) can still be reissued out of age order. The assertion `a_retry_age_span` flags this in simulation. Every retried request is still reissued on its own credit grant. |
 | CI time | `.ci/run` took 45 minutes on this 8-core machine while two unit layouts ran beside it, over the half-hour aim. A 2-core machine has not been timed, and it may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | layout | `make pnr` passes only for the fabric engine at revision 146954c. Every other unit has paths from an input port to an output port, and these fail setup under the half-cycle port budgets (merge -49.1 ps, ordering -420.1 ps and control -68.2 ps at WC, each otherwise clean, and the front end -597.7 ps after global routing). The buffers run stopped in clock-tree synthesis, where hold repair at the register-file macro data pins (worst -187.9 ps) reached the flow's buffer limit, so whether the buffers route is still unknown. The front end was stopped in detailed routing, and the snoop unit and read engine have not been laid out. Each unit is laid out alone, so paths between units and the top are not laid out, and the register-file macro has one timing model, which is used at both corners. |
