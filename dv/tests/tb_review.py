@@ -737,8 +737,15 @@ WINDOW_HELD_CYCLES = 2_000
 # A window cleared in cycle m holds AWREADY low up to cycle m+3
 RELEASE_AFTER_CLEAR = 4
 
-# The line walker holds one AW and the input stage two more
-AW_WAITING = 3
+# The AW and W input stages each hold two entries
+AW_STAGE = 2
+W_STAGE = 2
+
+# A retried request holds AW only once this many AWs have been accepted after its own
+RETRY_HOLD_AWS = 1 << 14
+
+# Cycles of port trace logged before the first flagged cycle
+TRACE_BEFORE = 5
 
 # Strict writes pushed into an open window to look for AW stalls with room
 ROOM_WRITES = 1_000
@@ -763,15 +770,46 @@ class WritePorts:
 
 @dataclass
 class AwRoom:
-    """AWREADY against the rules of the specification, cycle by cycle."""
+    """AWREADY and WREADY against the input stage rules, cycle by cycle."""
 
     stalls: list
     excused: Counter
     overfull: list
-    waiting_least: dict
-    waiting_most: dict
+    clashes: list
+    w_room: list
+    aw_least: dict
+    aw_most: dict
+    beats_least: dict
+    beats_most: dict
     owed: dict
+    aw_before: dict
+    beats_before: dict
     outstanding: dict
+
+
+def latest_takes(lower):
+    """Fewest beats taken before each cycle, at most one per edge, above every lower bound."""
+    taken = list(lower)
+    for index in range(1, len(taken)):
+        taken[index] = max(taken[index], taken[index - 1])
+    for index in range(len(taken) - 2, -1, -1):
+        taken[index] = max(taken[index], taken[index + 1] - 1)
+    return taken
+
+
+def earliest_takes(upper):
+    """Most beats taken before each cycle, at most one per edge, below every upper bound."""
+    taken = list(upper)
+    for index in range(1, len(taken)):
+        taken[index] = min(taken[index], taken[index - 1] + 1)
+    for index in range(len(taken) - 2, -1, -1):
+        taken[index] = min(taken[index], taken[index + 1])
+    return taken
+
+
+def take_edges(taken, first):
+    """The cycle ending at the edge at which each beat is taken."""
+    return [first + index for index in range(len(taken) - 1) if taken[index + 1] > taken[index]]
 
 
 def ctrl_written(dut):
@@ -837,86 +875,151 @@ class AwProbe:
             self.clears.append(watch.cycle)
 
     def room(self, below, b_slots):
-        """Every AWREADY-low cycle that no rule excuses, with the AW count `below` as the sequence hold point."""
+        """AWREADY and WREADY against the input stages, with strict number `below` as the sequence hold point.
+
+        The walker's takes are not seen at the ports. The beats it has taken before each cycle are
+        bounded from both sides by the W input stage, and an AWREADY-low cycle is excused by a full
+        AW input stage when the latest takes that fit every port sample leave two AWs there.
+        """
         cycles = sorted(self.ports)
         check(cycles == list(range(cycles[0], cycles[-1] + 1)), "the AW probe missed a cycle")
         first, end = cycles[0], cycles[-1] + 1
         check(not any(self.ports[cycle].ar_fire for cycle in cycles),
               "an AR was accepted in the record, and the probe models no read reference of the sequence hold")
 
-        # AW and last W beat handshakes, in acceptance order
-        accepted, last_beats = [], []
-        aw_before, b_before, owed = {}, {}, {}
+        # AW, W and B handshakes in acceptance order
+        aw_cycles, beat_cycles, last_beats = [], [], []
+        aw_before, beats_before, b_before, owed = {}, {}, {}, {}
         returned = 0
         for cycle in cycles:
             port = self.ports[cycle]
-            aw_before[cycle] = len(accepted)
+            aw_before[cycle] = len(aw_cycles)
+            beats_before[cycle] = len(beat_cycles)
             b_before[cycle] = returned
-            owed[cycle] = len(accepted) - len(last_beats)
+            owed[cycle] = len(aw_cycles) - len(last_beats)
             if port.w_fire:
                 check(owed[cycle] > 0, f"cycle {cycle}: W beat accepted with no earlier AW owed it")
                 if port.w_last:
-                    last_beats.append(cycle)
+                    last_beats.append(len(beat_cycles))
+                beat_cycles.append(cycle)
             if port.aw_fire:
-                accepted.append(cycle)
+                aw_cycles.append(cycle)
             if port.b_fire:
                 returned += 1
+        beats_before[end] = len(beat_cycles)
 
         # The cycle at which a B handshake frees its slot is not given, so a B counts from the cycle after
         def b_full(cycle):
             return aw_before[cycle] - b_before[max(cycle - 1, first)] >= b_slots
 
-        # The walked AW's last beat may wait in the W register while WREADY is low with a beat owed,
-        # and the walker may wait while no B slot is free
-        def may_hold(cycle):
-            port = self.ports[cycle]
-            return (not port.w_ready and owed[cycle] > 0) or b_full(cycle)
-
-        release = {end: end}
-        for cycle in reversed(cycles):
-            release[cycle] = release[cycle + 1] if may_hold(cycle) else cycle
-
-        # AWs in the walker and input stage, from the cycle after the AW handshake up to the edge
-        # at which the walker sees the last beat, at the earliest and at the latest
-        least_steps = [0] * (end - first + 2)
-        most_steps = [0] * (end - first + 2)
-        for index, taken in enumerate(accepted):
-            if index < len(last_beats):
-                seen_least = last_beats[index] + 1
-                seen_most = release[min(seen_least, end)]
-            else:
-                seen_least = seen_most = end
-            for steps, seen in ((least_steps, seen_least), (most_steps, seen_most)):
-                steps[taken + 1 - first] += 1
-                steps[min(seen, end) + 1 - first] -= 1
-        waiting_least, waiting_most = {}, {}
-        least = most = 0
+        # Beats taken by the walker before each cycle, from `first` to `end`. A beat accepted at
+        # one edge is taken at a later edge, and a WREADY-high cycle has room for one more beat.
+        span = range(first, end + 1)
+        lower = [max(0, beats_before[cycle] - W_STAGE) for cycle in span]
+        upper = [0] + [beats_before[cycle - 1] for cycle in span[1:]]
         for cycle in cycles:
-            least += least_steps[cycle - first]
-            most += most_steps[cycle - first]
-            waiting_least[cycle] = least
-            waiting_most[cycle] = most
+            if self.ports[cycle].w_ready:
+                lower[cycle - first] = max(lower[cycle - first], beats_before[cycle] - W_STAGE + 1)
+        w_only = latest_takes(lower)
+        most_unheld = earliest_takes(upper)
 
-        # AWREADY low only for a full input stage, no B slot, quiesce or the sequence hold
-        result = AwRoom(stalls=[], excused=Counter(), overfull=[], waiting_least=waiting_least,
-                        waiting_most=waiting_most, owed=owed,
+        # WREADY low with an AW owed a beat needs a full W input stage
+        w_room, w_full = [], []
+        for cycle in cycles:
+            if self.ports[cycle].w_ready or not owed[cycle]:
+                continue
+            full = beats_before[cycle] - W_STAGE
+            if w_only[cycle - first] > full:
+                w_room.append(cycle)
+            else:
+                upper[cycle - first] = min(upper[cycle - first], full)
+                w_full.append((cycle, full))
+        most_taken = earliest_takes(upper)
+
+        # The nearest WREADY-low cycle that keeps `need` beats from being taken before `cycle`
+        def holding(cycle, need):
+            return min((abs(cycle - low), low) for low, full in w_full
+                       if full + max(0, cycle - low) < need)[1]
+
+        # An AW leaves the input stage no earlier than the edge at which the walker takes the last
+        # beat of the AW before it, and AWREADY high leaves room for one more AW there
+        overfull, clashes = [], []
+        leave_by = [end] * len(aw_cycles)
+        settled = 0
+        for cycle in cycles:
+            if not self.ports[cycle].aw_ready:
+                continue
+            leaving = aw_before[cycle] - (AW_STAGE - 1)
+            if leaving >= 2:
+                walked = leaving - 2
+                need = last_beats[walked] + 1 if walked < len(last_beats) else None
+                if need is None or need > most_unheld[cycle - first]:
+                    overfull.append(cycle)
+                    continue
+                if need > most_taken[cycle - first]:
+                    clashes.append((cycle, holding(cycle, need)))
+                    continue
+                lower[cycle - first] = max(lower[cycle - first], need)
+            while settled < leaving:
+                leave_by[settled] = cycle - 1
+                settled += 1
+        least_taken = latest_takes(lower)
+        check(all(least <= most for least, most in zip(least_taken, most_taken)),
+              "the bounds on beats taken by the walker cross")
+        latest_edges = take_edges(least_taken, first)
+        earliest_edges = take_edges(most_taken, first)
+
+        # AWs in the input stage, with the walker's takes at their earliest and at their latest. An
+        # AW stays there at the latest while no B slot is free and up to the edge before its first beat.
+        def stage_count(edges, latest):
+            steps = [0] * (end - first + 2)
+            for index, accepted in enumerate(aw_cycles):
+                leave = accepted + 1
+                if index:
+                    previous = last_beats[index - 1] if index - 1 < len(last_beats) else None
+                    leave = max(leave, edges[previous] if previous is not None and previous < len(edges) else end)
+                if latest:
+                    while leave < end and b_full(leave):
+                        leave += 1
+                    if index <= len(last_beats):
+                        first_beat = last_beats[index - 1] + 1 if index else 0
+                        if first_beat < len(edges):
+                            leave = min(leave, edges[first_beat] - 1)
+                    leave = min(leave, leave_by[index])
+                steps[accepted + 1 - first] += 1
+                steps[min(leave, end) + 1 - first] -= 1
+            count, counts = 0, {}
+            for cycle in cycles:
+                count += steps[cycle - first]
+                counts[cycle] = count
+            return counts
+
+        aw_least = stage_count(earliest_edges, latest=False)
+        aw_most = stage_count(latest_edges, latest=True)
+
+        # AWREADY low only for a full input stage, no B slot, quiesce, the sequence hold or the retry hold
+        result = AwRoom(stalls=[], excused=Counter(), overfull=overfull, clashes=clashes, w_room=w_room,
+                        aw_least=aw_least, aw_most=aw_most,
+                        beats_least={cycle: beats_before[cycle] - most_taken[cycle - first] for cycle in cycles},
+                        beats_most={cycle: beats_before[cycle] - least_taken[cycle - first] for cycle in cycles},
+                        owed=owed, aw_before=aw_before, beats_before=beats_before,
                         outstanding={cycle: aw_before[cycle] - b_before[cycle] for cycle in cycles})
         for cycle in cycles:
             port = self.ports[cycle]
-            if port.aw_fire and waiting_least[cycle] >= AW_WAITING:
-                result.overfull.append(cycle)
             if port.aw_ready:
                 continue
-            if waiting_least[cycle] >= AW_WAITING:
+            if aw_least[cycle] >= AW_STAGE:
                 result.excused["input stage full"] += 1
-            elif waiting_most[cycle] >= AW_WAITING:
-                result.excused["input stage full behind a held W beat"] += 1
+            elif aw_most[cycle] >= AW_STAGE:
+                result.excused["input stage full behind W beats not yet taken"] += 1
             elif b_full(cycle):
                 result.excused["no B slot free"] += 1
             elif cycle > first and self.ports[cycle - 1].quiesce:
                 result.excused["quiesce"] += 1
             elif port.strict >= below:
                 result.excused["sequence hold"] += 1
+            elif aw_before[cycle] >= RETRY_HOLD_AWS:
+                result.excused["retry hold"] += 1
             else:
                 result.stalls.append(cycle)
         return result
@@ -925,6 +1028,19 @@ class AwProbe:
         """AWREADY-low cycles that no rule excuses, and the number of excused ones."""
         result = self.room(below, b_slots)
         return result.stalls, sum(result.excused.values())
+
+    def trace(self, room, cycle):
+        """Write ports and stage bounds of a flagged cycle and the cycles before it."""
+        rows = [f"{'cycle':>7} {'AWVALID':>7} {'AWREADY':>7} {'WVALID':>6} {'WREADY':>6} {'WLAST':>5} "
+                f"{'B':>2} {'AWs':>5} {'beats':>5} {'owed':>4} {'W stage':>7} {'AW stage':>8}"]
+        for each in range(max(cycle - TRACE_BEFORE, min(self.ports)), cycle + 1):
+            port = self.ports[each]
+            rows.append(f"{each:>7} {port.aw_valid:>7} {port.aw_ready:>7} {port.w_valid:>6} {port.w_ready:>6} "
+                        f"{int(port.w_last):>5} {int(port.b_fire):>2} {room.aw_before[each]:>5} "
+                        f"{room.beats_before[each]:>5} {room.owed[each]:>4} "
+                        f"{room.beats_least[each]:>3}..{room.beats_most[each]:<2} "
+                        f"{room.aw_least[each]:>4}..{room.aw_most[each]:<2}")
+        return "\n".join(rows)
 
 
 async def open_window_at_two(ctl, probe, base):
@@ -1037,11 +1153,11 @@ async def test_long_open_window(dut):
 
 @cocotb.test()
 async def test_aw_ready_with_room_in_window(dut):
-    # Rule tested: AWREADY is low only while no B slot is free, the AW input stage is full, quiesce
-    # holds AW or the sequence hold applies. Inside an open window every strict line sends a request
-    # and a CANCEL on REQ.W, so the write side runs short of lines and WREADY falls. The walked AW's
-    # last beat can then wait in the W register and keep the next AW in the input stage, which the
-    # ports show as WREADY low with a beat owed, and every other AWREADY-low cycle is a fault.
+    # Rule tested: AWREADY is low only while the AW input stage holds two AWs, no B slot is free,
+    # quiesce holds AW, or the sequence or retry hold applies, and never high with two AWs there.
+    # Inside an open window every strict line sends a request and a CANCEL on REQ.W, so the write
+    # side runs short of lines, the walker stops taking beats and the W input stage fills. The
+    # ports bound the beats the walker has taken, and through them the AWs left in the input stage.
     ctl = await review_test(dut)
     base = 0x0000_0E40_0000
     bulk_base = 0x0001_8000_0000
@@ -1057,21 +1173,32 @@ async def test_aw_ready_with_room_in_window(dut):
             await window_write_done(ctl, pending)
     check(probe.strict == first + ROOM_WRITES, f"{probe.strict} strict AWs accepted")
 
-    # AWREADY against the input stage, B slot, quiesce and sequence hold rules
+    # AWREADY and WREADY against the input stages, B slot, quiesce and hold rules
     room = probe.room(first + SEQ_HOLD - 1, params["B_SLOTS"])
-    ctl.env.log.info("AWREADY low in %d cycles with room and %d without (%s), largest B count %d",
+    ctl.env.log.info("AWREADY low in %d cycles with room and %d without (%s), high in %d cycles with the "
+                     "input stage full and in %d against a WREADY-low cycle, WREADY low with room in %d "
+                     "cycles, largest B count %d",
                      len(room.stalls), sum(room.excused.values()),
                      ", ".join(f"{count} {reason}" for reason, count in sorted(room.excused.items())),
-                     max(room.outstanding.values()))
-    for name, cycles in (("low with room", room.stalls), ("high with the input stage full", room.overfull)):
+                     len(room.overfull), len(room.clashes), len(room.w_room), max(room.outstanding.values()))
+    findings = [("AWREADY low with room in the AW input stage", room.stalls, None),
+                ("AWREADY high with the AW input stage full", room.overfull, None),
+                ("WREADY low with an AW owed a beat and room in the W input stage", room.w_room, None)]
+    if room.clashes:
+        cycle, low = room.clashes[0]
+        findings.append((f"AWREADY high where WREADY low with an AW owed a beat in cycle {low} leaves two AWs "
+                         f"in the AW input stage", [each for each, _ in room.clashes], low))
+    for name, cycles, low in findings:
         if not cycles:
             continue
         cycle = cycles[0]
         port = probe.ports[cycle]
-        note(ctl, f"AWREADY {name} in {len(cycles)} cycles, first in cycle {cycle} after strict number "
-                  f"{port.strict}, with {room.outstanding[cycle]} B outstanding of {params['B_SLOTS']}, "
-                  f"{room.waiting_least[cycle]} to {room.waiting_most[cycle]} AWs in the walker and input "
-                  f"stage, {room.owed[cycle]} AWs owed a W beat, WVALID {port.w_valid} and WREADY {port.w_ready}")
+        note(ctl, f"{name} in {len(cycles)} cycles, first in cycle {cycle} after strict number {port.strict}, "
+                  f"with {room.outstanding[cycle]} B outstanding of {params['B_SLOTS']}, "
+                  f"{room.aw_least[cycle]} to {room.aw_most[cycle]} AWs in the AW input stage, "
+                  f"{room.beats_least[cycle]} to {room.beats_most[cycle]} beats in the W input stage and "
+                  f"{room.owed[cycle]} AWs owed a beat. Ports and stage bounds up to that cycle:\n"
+                  f"{probe.trace(room, max(cycle, low or cycle))}")
 
     await clear(ctl, first + ROOM_WRITES)
     check(await ctl.write_line(bulk_base, awid=2) == RESP_OKAY, "strict write after the clear")
