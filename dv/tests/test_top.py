@@ -173,14 +173,7 @@ CASES += [("tb_faults", "test_fault_mix_dense", build_name, seed) for build_name
            ("small_no_relaxed", 1019), ("small", 1029), ("small_no_relaxed", 1007))]
 
 # Failing cases that the project has accepted for now, each with its reason
-KNOWN_ISSUES = {
-    "test_aw_ready_with_room_in_window-small-63":
-        "single-beat strict writes, 32 in flight, into an open window: in 24 cycles (158 to 165, 286 to "
-        "293, 493 to 500) AWREADY falls with WREADY while the walker holds the AW whose last beat waits "
-        "in the W register and only the next AW waits in the input stage, with 23 to 30 of 64 B slots "
-        "taken. Section 4.1 of the interface specification lowers AWREADY only once the input stage "
-        "holds two AWs, so one more AW is expected in the first cycle of each stall",
-}
+KNOWN_ISSUES = {}
 
 
 def file_list(path):
