@@ -23,6 +23,7 @@ module agl_wr_order_fv
     input wr_trk_t     fail_trk_i,
     input logic        snp_query_valid_i,
     input wr_trk_t     snp_query_trk_i,
+    input logic        snp_query_grant_i,
     input logic        snp_force_i,
     input logic        snp_drop_i,
     input logic        dato_credit_i,
@@ -86,7 +87,7 @@ module agl_wr_order_fv
       .fail_trk_i          (fail_trk_i),
       .snp_query_valid_i   (snp_query_valid_i),
       .snp_query_trk_i     (snp_query_trk_i),
-      .snp_query_grant_i   (1'b0),
+      .snp_query_grant_i   (snp_query_grant_i),
       .snp_query_eligible_o(query_eligible),
       .snp_query_busy_o    (query_busy),
       .snp_force_i         (snp_force_i),
@@ -136,9 +137,12 @@ module agl_wr_order_fv
   // ==========================================================================
   // Kept from the inputs alone: allocation, line close, grant, merge,
   // failure and snoop decisions, and the retire events seen at the output.
+  // A grant carried by a snoop query counts like a port grant, and a drop
+  // in the same cycle cancels it.
   // Here merging means a merge done may still come. The merge engine
   // discards a dropped merge, so a done can meet a drop only in one cycle.
-  // Held marks a line forced while its merge was in progress.
+  // Held marks a line forced while its merge was in progress, and carried
+  // a line whose last grant came with a snoop query.
 
   shadow_state_e                                    shadow_q   [WR_TRACKERS];
   logic          [WR_TRACKERS-1:0]                  strict_q;
@@ -149,6 +153,7 @@ module agl_wr_order_fv
   logic          [WR_TRACKERS-1:0]                  failed_q;
   logic          [WR_TRACKERS-1:0]                  forced_q;
   logic          [WR_TRACKERS-1:0]                  held_q;
+  logic          [WR_TRACKERS-1:0]                  carried_q;
   logic          [WR_TRACKERS-1:0][WR_TRACKERS-1:0] older_q;
 
   idx_t                                             pop_idx;
@@ -181,6 +186,7 @@ module agl_wr_order_fv
       forced_q    <= '0;
       older_q     <= '0;
       held_q      <= '0;
+      carried_q   <= '0;
     end else begin
       if (retire_valid) begin
         shadow_q[retire_idx]  <= SH_FREE;
@@ -203,6 +209,7 @@ module agl_wr_order_fv
         failed_q[line_idx]    <= 1'b0;
         forced_q[line_idx]    <= 1'b0;
         held_q[line_idx]      <= 1'b0;
+        carried_q[line_idx]   <= 1'b0;
         for (int unsigned j = 0; j < WR_TRACKERS; j++) begin
           older_q[line_idx][j] <= (shadow_q[j] == SH_ENTERED) && (idx_t'(j) != line_idx);
           older_q[j][line_idx] <= 1'b0;
@@ -211,6 +218,12 @@ module agl_wr_order_fv
       if (grant_valid_i) begin
         granted_q[grant_idx] <= 1'b1;
         merging_q[grant_idx] <= grant_i.merging;
+        carried_q[grant_idx] <= 1'b0;
+      end
+      if (snp_query_valid_i && snp_query_grant_i) begin
+        granted_q[query_idx] <= 1'b1;
+        merging_q[query_idx] <= 1'b0;
+        carried_q[query_idx] <= 1'b1;
       end
       if (merge_done_valid_i) begin
         merging_q[merge_idx] <= 1'b0;
@@ -281,11 +294,23 @@ module agl_wr_order_fv
       if (snp_query_valid_i) begin
         assume (snp_query_trk_i < WR_TRACKERS);
         assume (entered[query_idx] && !forced_q[query_idx]);
-        assume (granted_q[query_idx] || (grant_valid_i && (grant_idx == query_idx)));
+        assume (granted_q[query_idx] || (grant_valid_i && (grant_idx == query_idx)) ||
+                snp_query_grant_i);
         assume (snp_force_i == query_eligible);
         assume (snp_drop_i == (!query_eligible && !query_busy));
       end else begin
         assume (!snp_force_i && !snp_drop_i);
+      end
+
+      // A grant rides on a query only while the snoop unit still holds a
+      // dataless GRANT for the tracker, so it meets the rules of a port
+      // grant and never comes on the port in the same cycle.
+      if (snp_query_grant_i) begin
+        assume (snp_query_valid_i);
+        assume (entered[query_idx] && !granted_q[query_idx] && !merging_q[query_idx]);
+        assume (!empty_q[query_idx] && !failed_q[query_idx]);
+        assume (!(grant_valid_i && (grant_idx == query_idx)));
+        assume (!(fail_valid_i && (fail_idx == query_idx)));
       end
     end
   end
@@ -432,6 +457,9 @@ module agl_wr_order_fv
       cover (head_wait_q == COUNT_WIDTH'(3));
       cover (retire_valid && failed_q[retire_idx] && abandoned_q[retire_idx]);
       cover (merge_done_valid_i && snp_query_valid_i && snp_drop_i && (merge_idx == query_idx));
+      cover (snp_query_valid_i && snp_query_grant_i && snp_force_i && strict_q[query_idx]);
+      cover (snp_query_valid_i && snp_query_grant_i && snp_drop_i);
+      cover (retire_valid && retire.forced && !retire.no_traffic && carried_q[retire_idx]);
       cover (retire_valid && held_q[retire_idx] && strict_q[retire_idx]);
       cover (retire_valid && held_q[retire_idx] && !strict_q[retire_idx]);
     end
