@@ -41,6 +41,7 @@ module agl_wr_order_unit
 
     input  logic    snp_query_valid_i,
     input  wr_trk_t snp_query_trk_i,
+    input  logic    snp_query_grant_i,
     output logic    snp_query_eligible_o,
     output logic    snp_query_busy_o,
     input  logic    snp_force_i,
@@ -173,7 +174,7 @@ module agl_wr_order_unit
       .fail_trk_i          (fail_trk_i),
       .snp_query_valid_i   (snp_query_valid_i),
       .snp_query_trk_i     (snp_query_trk_i),
-      .snp_query_grant_i   (1'b0),
+      .snp_query_grant_i   (snp_query_grant_i),
       .snp_query_eligible_o(snp_query_eligible_o),
       .snp_query_busy_o    (snp_query_busy_o),
       .snp_force_i         (snp_force_i),

@@ -167,11 +167,22 @@ class OrderModel:
                    f"cycle {cycle}: tracker {line.trk} forced at {line.force_cycle} must answer busy, "
                    f"saw eligible={query.eligible} busy={query.busy}")
             return
-        # A grant delivered in the query cycle counts. A merge in progress
-        # does not matter, because the forced commit waits for its done.
-        granted = line.grant_cycle >= 0 and line.grant_cycle <= cycle and line.drop_cycle < line.grant_cycle
+        # A grant delivered in the query cycle counts, on the port or with the
+        # query, and a drop in that cycle is this query's own answer. A merge
+        # in progress does not matter, because the forced commit waits for its
+        # done. A failure counts from the cycle after it arrived.
+        granted = failed = False
+        for event in line.events:
+            if event[0] > cycle or (event[0] == cycle and event[1] != "grant"):
+                continue
+            if event[1] == "grant":
+                granted = True
+            elif event[1] == "drop":
+                granted = False
+            elif event[1] == "fail":
+                failed = True
         head = all(0 <= older.select_cycle < cycle for older in self.lines[:line.index])
-        eligible = granted and not line.failed and (not line.strict or head)
+        eligible = granted and not failed and (not line.strict or head)
         expect(not query.busy, f"cycle {cycle}: tracker {line.trk} ({self.describe(line)}) not selected before "
                f"the query but answered busy; selected at {selected}, retired at {line.retire_cycle}, granted at "
                f"{line.grant_cycle}, forced at {line.force_cycle}, dropped at {line.drop_cycle}, queries "

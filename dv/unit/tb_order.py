@@ -17,7 +17,7 @@ INPUTS = {
     "grant_valid_i": 0, "grant_trk_i": 0, "grant_merging_i": 0,
     "merge_done_valid_i": 0, "merge_done_trk_i": 0, "merge_done_poison_i": 0,
     "fail_valid_i": 0, "fail_trk_i": 0,
-    "snp_query_valid_i": 0, "snp_query_trk_i": 0, "snp_force_i": 0, "snp_drop_i": 0,
+    "snp_query_valid_i": 0, "snp_query_trk_i": 0, "snp_query_grant_i": 0, "snp_force_i": 0, "snp_drop_i": 0,
     "dato_credit_i": 0, "wbuf_rdata_i": 0, "wmask_rdata_i": 0,
     "strict_seq_i": 0, "contain_clear_i": 0,
 }
@@ -66,6 +66,7 @@ class OrderBench(CycleBench):
         # snoop query
         self.query = None
         self.query_log = []
+        self.carried_log = []
 
         self.dato_cycles = []
         self.retired = []
@@ -148,6 +149,14 @@ class OrderBench(CycleBench):
             dut.trk_pop_i.value = 0
         dut.strict_seq_i.value = self.strict_seq & 0xFFFF
 
+        # A query may carry its tracker's waiting dataless grant, which then
+        # leaves the port queues
+        query = self.query
+        self.query = None
+        carried = query is not None and len(query) > 2 and query[2]
+        if carried:
+            self.take_grant(query[0])
+
         # home: grants, merges, failures
         for due, trk, merging in [item for item in self.grant_due if item[0] <= now]:
             self.grant_due.remove((due, trk, merging))
@@ -186,14 +195,16 @@ class OrderBench(CycleBench):
         dut.wmask_rdata_i.value = self.wmask_out
 
         # snoop query: ask, then force or drop in the same cycle
-        query = self.query
-        self.query = None
         dut.snp_query_valid_i.value = int(query is not None)
+        dut.snp_query_grant_i.value = int(carried)
         dut.snp_force_i.value = 0
         dut.snp_drop_i.value = 0
         answer = None
         if query is not None:
-            trk, policy = query
+            trk, policy = query[0], query[1]
+            expect(not carried or grant is None or grant[0] != trk,
+                   f"cycle {now}: tracker {trk} granted on the port and by its query together")
+            expect(not carried or fail != trk, f"cycle {now}: tracker {trk} failed in the cycle of its carried grant")
             dut.snp_query_trk_i.value = trk
             await self.settle()
             eligible = signal_int(dut.snp_query_eligible_o)
@@ -205,6 +216,8 @@ class OrderBench(CycleBench):
             dut.snp_drop_i.value = int(action == "drop")
             answer = (trk, eligible, busy, action)
             self.query_log.append((now, trk, eligible, busy, action))
+            if carried:
+                self.carried_log.append((now, trk, eligible, busy, action))
 
         # sample
         await self.sample()
@@ -243,6 +256,8 @@ class OrderBench(CycleBench):
             model.fail(now, fail)
         if answer is not None:
             trk, eligible, busy, action = answer
+            if carried:
+                model.grant(now, trk, False)
             model.query(now, trk, eligible, busy)
             if action == "force":
                 model.force(now, trk)
@@ -290,6 +305,24 @@ class OrderBench(CycleBench):
             self.mask_reads.append((now, out["wmask_raddr_o"]))
         self.idle = out["idle_o"]
         return out
+
+    def take_grant(self, trk):
+        """Removes the waiting dataless grant of a tracker that a query carries."""
+        line = self.model.live.get(trk)
+        expect(line is not None and not line.granted and not line.empty and not line.failed,
+               f"cycle {self.now}: tracker {trk} cannot take a grant with its query")
+        expect(not any(item[0] == trk and item[1] for item in self.grants)
+               and not any(item[1] == trk and item[2] for item in self.grant_due),
+               f"cycle {self.now}: tracker {trk} waits for GRANT_DATA, which never rides on a query")
+        self.grants = deque(item for item in self.grants if item[0] != trk)
+        self.grant_due = [item for item in self.grant_due if item[1] != trk]
+
+    def carriable(self, lines):
+        """Lines whose dataless grant has been sent by the home and not yet delivered."""
+        waiting = {item[1] for item in self.grant_due if not item[2]} | {item[0] for item in self.grants
+                                                                           if not item[1]}
+        return [line for line in lines if line.trk in waiting and not line.granted and not line.failed
+                and line.enter_cycle <= self.now - 4]
 
     def schedule_grant(self, line):
         merging = self.merge_en and line.mask != FULL_MASK
@@ -559,6 +592,68 @@ async def dato_credit_stalls(dut):
     expect(stalls > 50, f"only {stalls} cycles without a DAT.O credit")
 
 
+async def carried_grants(bench):
+    """Queries that carry the dataless grant of their tracker."""
+    bench.auto_grant = False
+    bench.credits = 0
+    bench.credit_returns.clear()
+    bench.write()
+    bench.write()
+    bench.write()
+    bench.write(strict=False)
+    await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
+    head, second, third, relaxed = sorted(bench.model.live.values(), key=lambda line: line.index)
+    await bench.run(4)
+
+    # head: the carried grant makes it eligible, so it keeps the grant
+    bench.query = (head.trk, "auto", True)
+    await bench.cycle()
+    expect(bench.carried_log[-1][2:] == (1, 0, "force"), f"head with a carried grant answered "
+           f"{bench.carried_log[-1]}")
+
+    # strict behind the head: the carried grant is dropped at once
+    bench.query = (second.trk, "auto", True)
+    await bench.cycle()
+    expect(bench.carried_log[-1][2:] == (0, 0, "drop"), f"strict line with a carried grant answered "
+           f"{bench.carried_log[-1]}")
+
+    # relaxed: eligible, forced while a port grant reaches another tracker
+    bench.grant(third.trk)
+    bench.query = (relaxed.trk, "auto", True)
+    await bench.cycle()
+    expect(bench.carried_log[-1][2:] == (1, 0, "force"), f"relaxed line with a carried grant answered "
+           f"{bench.carried_log[-1]}")
+    await bench.run(3)
+    expect(all(line.outcome == "" for line in (head, second, third, relaxed)), "a line committed without credit")
+    bench.credits = 8
+    await bench.run(12)
+    expect(head.outcome == "committed" and relaxed.outcome == "committed",
+           "the lines forced with carried grants did not commit")
+    expect(second.outcome == "" and third.outcome == "",
+           "a strict line committed behind a line whose carried grant was dropped")
+    bench.grant(second.trk)
+    await bench.finish()
+    expect(max(head.retire_cycle, relaxed.retire_cycle) < second.retire_cycle < third.retire_cycle,
+           f"lines retired at {[line.retire_cycle for line in (head, second, third, relaxed)]}")
+
+    # merging head on the port while a younger relaxed line takes a carried grant
+    bench.write(masks=[0xFF])
+    bench.write(strict=False)
+    await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
+    head, relaxed = sorted(bench.model.live.values(), key=lambda line: line.index)
+    await bench.run(4)
+    bench.grant(head.trk, merging=True)
+    bench.query = (relaxed.trk, "auto", True)
+    await bench.cycle()
+    expect(bench.carried_log[-1][2:] == (1, 0, "force"), f"relaxed line beside GRANT_DATA answered "
+           f"{bench.carried_log[-1]}")
+    await bench.run(6)
+    expect(relaxed.outcome == "committed" and head.outcome == "",
+           "the forced relaxed line did not pass the merging head")
+    bench.merge(head.trk)
+    await bench.finish()
+
+
 @cocotb.test()
 async def snoop_query(dut):
     bench = await started(dut, "snoop_query")
@@ -627,6 +722,7 @@ async def snoop_query(dut):
     expect(line.outcome == "", "a merging head committed before its merge done")
     bench.merge(line.trk)
     await bench.finish()
+    await carried_grants(bench)
 
 
 @cocotb.test()
@@ -945,13 +1041,18 @@ async def random_traffic(dut):
                 bench.clear_now = True
         if window_cycle is not None and bench.model.window is None and bench.now - window_cycle > 80:
             window_cycle = None
-        if granted and window_cycle is None and rng.random() < 0.1:
+        carriable = bench.carriable(live)
+        if (granted or carriable) and window_cycle is None and rng.random() < 0.1:
             # Most granted lines are strict lines behind the head, which can only be dropped, so
-            # half of the snoops aim at a line that may keep its grant and commit as forced
+            # half of the snoops aim at a line that may keep its grant and commit as forced. Some
+            # meet a line whose grant has not been delivered yet and carry it.
             oldest = min(line.index for line in live)
             keepers = [line for line in granted if not line.strict or line.index == oldest]
             targets = keepers if keepers and rng.random() < 0.5 else granted
-            bench.query = (rng.choice(targets).trk, "auto")
+            if carriable and (not granted or rng.random() < 0.3):
+                bench.query = (rng.choice(carriable).trk, "auto", True)
+            else:
+                bench.query = (rng.choice(targets).trk, "auto")
         await bench.cycle()
     if bench.model.window is not None and not bench.model.window.cleared:
         bench.clear_now = True
@@ -962,10 +1063,16 @@ async def random_traffic(dut):
     actions = {}
     for entry in bench.query_log:
         actions[entry[4]] = actions.get(entry[4], 0) + 1
-    write_figure("random_traffic", f"lines {outcomes}\nqueries {actions}\nwindows {len(bench.model.windows)}")
+    carried = {}
+    for entry in bench.carried_log:
+        carried[entry[4]] = carried.get(entry[4], 0) + 1
+    write_figure("random_traffic", f"lines {outcomes}\nqueries {actions}\ncarried grants {carried}\n"
+                 f"windows {len(bench.model.windows)}")
     expect(outcomes.get("committed", 0) > 100, "too few commits to mean anything")
     expect(len(bench.model.windows) >= 2, "fewer than two containment windows exercised")
     expect(actions.get("force", 0) >= 5 and actions.get("drop", 0) >= 5, "too few forces or drops exercised")
+    expect(carried.get("force", 0) >= 3 and carried.get("drop", 0) >= 3,
+           "too few forces or drops of a grant carried by its query")
 
 
 # ============================================================================
@@ -1033,14 +1140,20 @@ async def partial_masks_mixed(dut):
                      for _ in range(lines)]
             bench.write(lines=lines, strict=rng.random() < 0.6, masks=masks)
         granted = [line for line in bench.model.live.values() if line.granted and line.force_cycle < 0]
-        if granted and rng.random() < 0.1:
-            bench.query = (rng.choice(granted).trk, "auto")
+        carriable = bench.carriable(bench.model.live.values())
+        if (granted or carriable) and rng.random() < 0.1:
+            if carriable and (not granted or rng.random() < 0.3):
+                bench.query = (rng.choice(carriable).trk, "auto", True)
+            else:
+                bench.query = (rng.choice(granted).trk, "auto")
         await bench.cycle()
     await bench.finish()
     partial = [line for line in bench.model.commits if line.mask != FULL_MASK]
     actions = [entry[4] for entry in bench.query_log]
+    carried = [entry[4] for entry in bench.carried_log]
     write_figure("partial_masks_mixed", f"commits {len(bench.model.commits)}, partial {len(partial)}, "
-                 f"forced {actions.count('force')}, dropped {actions.count('drop')}")
+                 f"forced {actions.count('force')}, dropped {actions.count('drop')}, with a carried grant "
+                 f"forced {carried.count('force')}, dropped {carried.count('drop')}")
     expect(len(partial) >= 50, f"only {len(partial)} partial lines committed")
     expect(actions.count("force") >= 3 and actions.count("drop") >= 3, "too few forces or drops exercised")
     misses = mask_read_misses(bench, bench.model.lines)
