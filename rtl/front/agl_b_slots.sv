@@ -369,6 +369,8 @@ module agl_b_slots
   `AGL_ASSERT(a_alloc_avail, alloc_i |-> alloc_avail_o)
   `AGL_ASSERT(a_idle_pool, idle_o |-> (free_count_q == slot_credit_t'(B_SLOTS)))
   `AGL_ASSERT(a_pool_credits, free_count_q >= credits_q)
+  `AGL_ASSERT(a_pool_free_open, (int'(free_count_q) + $countones(open_q)) == B_SLOTS)
+  `AGL_ASSERT(a_pool_avail, alloc_avail_o == (open_q != '1))
   `AGL_ASSERT(a_credits_range, credits_q <= slot_credit_t'(B_SLOTS))
   `AGL_ASSERT(a_line_open, line_valid_i |-> open_q[line_slot])
   `AGL_ASSERT(a_bdone_ord_open, bdone_ord_valid_i |-> open_q[order_slot])
