@@ -204,7 +204,8 @@ class OrderBench(CycleBench):
             trk, policy = query[0], query[1]
             expect(not carried or grant is None or grant[0] != trk,
                    f"cycle {now}: tracker {trk} granted on the port and by its query together")
-            expect(not carried or fail != trk, f"cycle {now}: tracker {trk} failed in the cycle of its carried grant")
+            expect(not carried or fail != trk,
+                   f"cycle {now}: tracker {trk} failed in the cycle of its carried grant")
             dut.snp_query_trk_i.value = trk
             await self.settle()
             eligible = signal_int(dut.snp_query_eligible_o)
@@ -318,7 +319,11 @@ class OrderBench(CycleBench):
         self.grant_due = [item for item in self.grant_due if item[1] != trk]
 
     def carriable(self, lines):
-        """Lines whose dataless grant has been sent by the home and not yet delivered."""
+        """Lines whose dataless grant has been sent by the home and not yet delivered.
+
+        The snoop unit decides a snoop several cycles after the line closed at
+        the earliest, so a line younger than four cycles is left out.
+        """
         waiting = {item[1] for item in self.grant_due if not item[2]} | {item[0] for item in self.grants
                                                                            if not item[1]}
         return [line for line in lines if line.trk in waiting and not line.granted and not line.failed
