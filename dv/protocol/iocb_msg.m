@@ -28,6 +28,7 @@ const
   FAULTS   : 1;   -- faults of the enabled kinds per run
   RDSHORT  : 0;   -- a read needs a free grant resource
   CLEARS   : 0;   -- containment clears per run
+  CLEARREAD: 0;   -- a read may be accepted in the cycle of a clear
   PROGRESS : 1;   -- check that the drained state stays reachable
 
 type
@@ -90,6 +91,7 @@ type
     stamp    : Seq;
     age      : 0..NS;     -- writes accepted before the read
     clears   : Win;       -- windows closed before the read
+    epoch    : 0..1;      -- read epoch at acceptance
     cred     : boolean;
     retries  : 0..RLIM;
   end;
@@ -109,6 +111,13 @@ type
     wopen    : boolean;
     wfirst   : array [Win] of Seq;
     wlast    : array [Win] of Seq;
+
+    -- read gate, one epoch bit per read
+    repoch   : 0..1;      -- current read epoch
+    seen     : boolean;   -- clear taken, epoch step in the next cycle
+    pending  : boolean;   -- clear waits for reads of the previous epoch
+    curfirst : Seq;       -- first number of the window that the clear closed
+    prevfirst: Seq;       -- judges reads of the previous epoch
 
     -- lanes out
     reqw     : Queue;
@@ -156,8 +165,9 @@ var
   wtime    : array [Sid] of Ver;   -- bridge 0, kept while a read is open
   clearseq : array [Bid] of Seq;   -- strict sequence at the latest clear
   rack     : array [Bid] of array [Rid] of Seq;       -- clearseq at read acceptance
-  rfree    : array [Bid] of array [Rid] of boolean;   -- no window open at acceptance
+  rin      : array [Bid] of array [Rid] of boolean;   -- window open at acceptance, at or below the stamp
   rhit     : array [Bid] of array [Rid] of boolean;   -- a window opened at or below the stamp since
+  rsame    : array [Bid] of array [Rid] of boolean;   -- accepted in the cycle of a clear
 
 -- ============================================================================
 -- Queues
@@ -248,15 +258,21 @@ begin
   return br[b].rec[s].strict & InWindow(b, br[b].rec[s].seq);
 end;
 
--- Window w is closed by clear w+1, so the read was accepted no later than
--- that clear exactly when fewer than w+1 windows had closed. The gate keeps
--- the open window and the two latest closed ones only.
+-- A read of the previous epoch is judged by the first number of the window
+-- whose clear ended that epoch, because later windows never start below it.
+-- A read of the current epoch is judged by the open window, or by the window
+-- that the latest clear closed while that clear is not yet through.
 function ReadContained(b : Bid; k : Rid) : boolean;
 begin
-  return exists w : Win do
-    w < br[b].nwin & w + 2 >= Closed(b)
-    & br[b].wfirst[w] <= br[b].rq[k].stamp & br[b].rq[k].clears <= w
-  endexists;
+  alias g : br[b]; r : br[b].rq[k] do
+    if r.epoch != g.repoch then
+      return g.prevfirst <= r.stamp;
+    elsif g.seen | g.pending then
+      return g.curfirst <= r.stamp;
+    else
+      return LatestOpen(b) & g.wfirst[g.nwin - 1] <= r.stamp;
+    endif;
+  endalias;
 end;
 
 -- reads leave the AR queue in acceptance order
@@ -265,12 +281,17 @@ begin
   return forall j : Rid do j < k -> br[b].rq[j].st != D_GATE endforall;
 end;
 
--- a read accepted before the previous closing clear still waits
-function HoldAR(b : Bid) : boolean;
+function PreviousWaiting(b : Bid) : boolean;
 begin
   return exists k : Rid do
-    br[b].rq[k].st = D_GATE & br[b].rq[k].clears + 2 <= Closed(b)
+    br[b].rq[k].st = D_GATE & br[b].rq[k].epoch != br[b].repoch
   endexists;
+end;
+
+-- ARREADY is low in the cycle after a clear, and while the clear waits
+function HoldAR(b : Bid) : boolean;
+begin
+  return br[b].seen | br[b].pending;
 end;
 
 function ReadsDone(b : Bid) : boolean;
@@ -313,13 +334,53 @@ begin
   undefine br[b].rec[s].part;
 end;
 
+procedure AdvanceEpoch(b : Bid);
+begin
+  br[b].repoch := 1 - br[b].repoch;
+  br[b].prevfirst := br[b].curfirst;
+  br[b].pending := false;
+  undefine br[b].curfirst;
+end;
+
+-- the clear closes the window at the strict sequence of its cycle
+procedure ClearWindow(b : Bid);
+begin
+  clrbud := clrbud - 1;
+  br[b].wopen := false;
+  br[b].wlast[br[b].nwin - 1] := br[b].seqctr;
+  clearseq[b] := br[b].seqctr;
+  if !br[b].pending then
+    br[b].curfirst := br[b].wfirst[br[b].nwin - 1];
+  endif;
+  br[b].seen := true;
+end;
+
+procedure AcceptRead(b : Bid; k : Rid; l : Lid);
+begin
+  alias r : br[b].rq[k] do
+    r.st := D_GATE;
+    r.line := l;
+    r.stamp := br[b].seqctr;
+    r.age := br[b].issued;
+    r.clears := Closed(b);
+    r.epoch := br[b].repoch;
+    r.cred := false;
+    r.retries := 0;
+    rin[b][k] := LatestOpen(b) & br[b].wfirst[br[b].nwin - 1] <= r.stamp;
+  endalias;
+  rack[b][k] := clearseq[b];
+  rhit[b][k] := false;
+  rsame[b][k] := false;
+end;
+
 procedure ReadDone(b : Bid; k : Rid);
 begin
   undefine br[b].rq[k];
   br[b].rq[k].st := D_DONE;
   undefine rack[b][k];
-  undefine rfree[b][k];
+  undefine rin[b][k];
   undefine rhit[b][k];
+  undefine rsame[b][k];
   if ReadsDone(0) then
     undefine wtime;
   endif;
@@ -435,13 +496,19 @@ begin
         br[b].rq[k].st := D_DONE;
       endif;
       undefine rack[b][k];
-      undefine rfree[b][k];
+      undefine rin[b][k];
       undefine rhit[b][k];
+      undefine rsame[b][k];
     endfor;
     br[b].nwin := 0;
     br[b].wopen := false;
     undefine br[b].wfirst;
     undefine br[b].wlast;
+    br[b].repoch := 0;
+    br[b].seen := false;
+    br[b].pending := false;
+    undefine br[b].curfirst;
+    undefine br[b].prevfirst;
     clearseq[b] := 0;
     undefine br[b].reqw;
     br[b].reqw.n := 0;
@@ -532,18 +599,20 @@ ruleset b : Bid; k : Rid; l : Lid do
     & !HoldAR(b)
   ==>
   begin
-    alias r : br[b].rq[k] do
-      r.st := D_GATE;
-      r.line := l;
-      r.stamp := br[b].seqctr;
-      r.age := br[b].issued;
-      r.clears := Closed(b);
-      r.cred := false;
-      r.retries := 0;
-    endalias;
-    rack[b][k] := clearseq[b];
-    rfree[b][k] := !LatestOpen(b);
-    rhit[b][k] := false;
+    AcceptRead(b, k, l);
+  end;
+
+  -- The read counts as accepted no later than the clear, so it takes the
+  -- epoch and the window as they were at the start of the cycle.
+  rule "accept read in the cycle of a clear"
+    CLEARREAD = 1 & br[b].rq[k].st = D_NONE & (l = 0 | (RDLAST = 1 & l = NL-1))
+    & (forall j : Rid do j < k -> br[b].rq[j].st != D_NONE endforall)
+    & !HoldAR(b) & LatestOpen(b) & clrbud > 0
+  ==>
+  begin
+    AcceptRead(b, k, l);
+    rsame[b][k] := true;
+    ClearWindow(b);
   end;
 endruleset;
 
@@ -616,14 +685,31 @@ ruleset b : Bid; s : Sid do
 endruleset;
 
 ruleset b : Bid do
+  -- APB writes are at least two cycles apart
   rule "contain clear"
-    LatestOpen(b) & clrbud > 0
+    LatestOpen(b) & clrbud > 0 & !br[b].seen
   ==>
   begin
-    clrbud := clrbud - 1;
-    br[b].wopen := false;
-    br[b].wlast[br[b].nwin - 1] := br[b].seqctr;
-    clearseq[b] := br[b].seqctr;
+    ClearWindow(b);
+  end;
+
+  rule "clear seen"
+    br[b].seen
+  ==>
+  begin
+    br[b].seen := false;
+    if PreviousWaiting(b) then
+      br[b].pending := true;
+    else
+      AdvanceEpoch(b);
+    endif;
+  end;
+
+  rule "epoch advance"
+    br[b].pending & !br[b].seen & !PreviousWaiting(b)
+  ==>
+  begin
+    AdvanceEpoch(b);
   end;
 endruleset;
 
@@ -637,10 +723,12 @@ ruleset b : Bid; k : Rid do
   ==>
   begin
     if ReadContained(b, k) then
-      assert !rfree[b][k] | rhit[b][k] "read after every clear answered by containment";
+      assert rin[b][k] | rhit[b][k] "read outside every window answered by containment";
       ReadDone(b, k);
       anyfail := true;
     else
+      assert !rin[b][k] & !rhit[b][k] "read in a window answered from the fabric";
+
       -- every lost strict write at or below the stamp was cleared before the read
       for s : Sid do
         if s < br[b].rq[k].age & br[b].rec[s].strict
@@ -1264,7 +1352,7 @@ invariant "exactly-once commit without errors"
 -- AR hold needs no later write
 invariant "AR hold waits on no later write"
   forall b : Bid do forall k : Rid do
-    (br[b].rq[k].st = D_GATE & br[b].rq[k].clears + 2 <= Closed(b))
+    (br[b].pending & br[b].rq[k].st = D_GATE & br[b].rq[k].epoch != br[b].repoch)
     -> (ReadContained(b, k) | br[b].cseq >= br[b].rq[k].stamp)
   endforall endforall;
 
@@ -1326,7 +1414,7 @@ cover "read accepted after a clear proceeds"
   | exists k : Rid do br[0].rq[k].st = D_SENDQ & br[0].rq[k].clears > 0 endexists;
 
 cover "AR held after a second clear"
-  READS < 2 | CLEARS < 2 | (HoldAR(0) & br[0].rq[1].st = D_NONE);
+  READS < 2 | CLEARS < 2 | (br[0].pending & br[0].rq[1].st = D_NONE);
 
 cover "reads of two clear periods wait after two clears"
   READS < 2 | CLEARS < 2
@@ -1351,3 +1439,27 @@ cover "line in a closed window fails on its own"
   | exists s : Sid do
       br[0].rec[s].live & br[0].rec[s].failed & Contained(0, s) & !LatestOpen(0)
     endexists;
+
+cover "clear during the AR hold"
+  READS = 0 | CLEARS < 3 | (br[0].pending & br[0].seen);
+
+cover "read of the previous epoch contained after a third clear"
+  READS = 0 | CLEARS < 3
+  | exists k : Rid do
+      br[0].rq[k].st = D_GATE & br[0].rq[k].clears = 0 & Closed(0) = 3
+      & br[0].wfirst[1] > br[0].rq[k].stamp & ReadContained(0, k)
+    endexists;
+
+cover "read accepted in the cycle of a clear contained"
+  READS = 0 | CLEARREAD = 0
+  | exists k : Rid do
+      br[0].rq[k].st = D_GATE & rsame[0][k] & !br[0].seen
+      & br[0].rq[k].epoch != br[0].repoch & ReadContained(0, k)
+    endexists;
+
+cover "phantom wants a line of a failed write"
+  PHANTOM = 0 | ERRORS + TIMEOUTS = 0
+  | exists b : Bid do exists s : Sid do
+      br[b].rec[s].st != R_FREE & br[b].rec[s].st != R_ENDED
+      & br[b].rec[s].failed & br[b].rec[s].line = 0 & (pwant[0] | pst[0] = P_M)
+    endexists endexists;
