@@ -1155,6 +1155,10 @@ msg_rdshort  3     2         2 and 1 1     one read that needs a grant resource,
 msg_partfail 2     4         2 and 1 1     partial second write of bridge 0 merged over ``GRANT_DATA``, one ``ERROR``, timeout or poisoned home copy, late responses, containment and one clear
 msg_tworead  2     4         2 and 1 1     two reads of bridge 0 from line 0 in one AR queue, strict writes, two ``ERROR`` messages, two containment windows and two clears, the AR hold after the second clear
 msg_rdpart   2     4         2 and 1 1     one read of bridge 0, partial second write of bridge 0 merged over ``GRANT_DATA``, one ``ERROR`` or timeout, late responses, containment and one clear
+msg_phfault  2     4         2 and 2 2     phantom read or write, relaxed or partial second write of bridge 0, one ``ERROR`` and containment, snoops, cancel and head protection
+msg_phtime   2     4         2 and 2 2     phantom read or write, relaxed or partial second write of bridge 0, one timeout, late responses and containment
+msg_tworelax 2     4         2 and 0 1     two reads of bridge 0 from line 0, relaxed or partial second write of bridge 0, two ``ERROR`` messages, two containment windows and two clears, the AR hold
+msg_three    2     4         3 and 0 1     two reads of bridge 0 from line 0, three ``ERROR`` messages, three containment windows and three clears, a clear during the AR hold, a read accepted in the cycle of a clear
 ============ ===== ========= ======= ===== ==================================================================================================================================================
 
 The columns give the lines, the home grant resources, the writes of bridge 0
@@ -1168,20 +1172,20 @@ while no grant of the line is live. In msg_tworead the second read is accepted
 only after the first, and it can wait at the gate behind the first across
 both clears. The properties apply as listed below.
 
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
-Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail msg_tworead msg_rdpart
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
-one live grant per line            checked   checked    checked    checked     checked    checked     checked      checked     checked
-strict order at the home           checked   checked    checked    checked     checked    checked     checked      checked     checked
-read freshness                     no read   no read    checked    checked     checked    checked     no read      checked     checked
-no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom   no phantom  no phantom
-merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked      no merge    checked
-poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked      no poison   no poison
-read containment, both checks      no read   no read    checked    checked     no window  checked     no read      checked     checked
-AR hold waits on no later write    no read   no read    one clear  checked     no clear   no clear    no read      checked     one clear
-exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked      checked     checked
-deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked      checked     checked
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ =========
+Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail msg_tworead msg_rdpart msg_phfault msg_phtime msg_tworelax msg_three
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ =========
+one live grant per line            checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked
+strict order at the home           checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked
+read freshness                     no read   no read    checked    checked     checked    checked     no read      checked     checked    no read     no read    checked      checked
+no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom   no phantom  no phantom checked     checked    no phantom   no phantom
+merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked      no merge    checked    checked     checked    checked      no merge
+poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked      no poison   no poison  no poison   no poison  no poison    no poison
+read containment, both checks      no read   no read    checked    checked     no window  checked     no read      checked     checked    no read     no read    checked      checked
+AR hold waits on no later write    no read   no read    one clear  checked     no clear   no clear    no read      checked     one clear  no read     no read    checked      checked
+exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked
+deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ =========
 
 12.2 Decisions made for the models
 ----------------------------------
@@ -1332,6 +1336,10 @@ msg_rdshort  phantom agent, relaxed and partial writes, faults other than the re
 msg_partfail phantom agent, reads, resource shortage and reclaim, ``RETRY`` with a resource free, a second write of bridge 1
 msg_tworead  phantom agent, relaxed and partial writes, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage, a second write of bridge 1
 msg_rdpart   phantom agent, a poisoned home copy, resource shortage and reclaim, ``RETRY`` with a resource free, a second write of bridge 1, a second read
+msg_phfault  reads, retries and credit grants, timeouts and late responses, ``RETRY`` with a resource free, containment clear
+msg_phtime   reads, retries and credit grants, ``ERROR``, ``RETRY`` with a resource free, containment clear
+msg_tworelax phantom agent, writes of bridge 1, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
+msg_three    phantom agent, relaxed and partial writes, writes of bridge 1, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
 ============ ================================================================================================================================
 
 No configuration checks a phantom agent together with any fault, two reads

@@ -1112,6 +1112,7 @@ ruleset b : Bid do
       pst[m.line] := P_S;
     endif;
     Push(br[b].dati, M_RDATA, m.tag, m.line, false, mem[m.line]);
+    MarkPoison(br[b].dati, mpois[m.line]);
   end;
 
   rule "home retry read"
@@ -1463,3 +1464,7 @@ cover "phantom wants a line of a failed write"
       br[b].rec[s].st != R_FREE & br[b].rec[s].st != R_ENDED
       & br[b].rec[s].failed & br[b].rec[s].line = 0 & (pwant[0] | pst[0] = P_M)
     endexists endexists;
+
+cover "poisoned read data"
+  READS = 0 | POISON = 0
+  | exists b : Bid do br[b].dati.n > 0 & br[b].dati.m[0].poison endexists;

@@ -21,6 +21,8 @@ bugs=(
   "ar_hold     msg_tworead  @  return br[b].seen | br[b].pending;@  return br[b].seen;"
   "cycle_hold  msg_contain  @  return br[b].seen | br[b].pending;@  return br[b].pending;"
   "clear_wait  msg_contain  @      br[b].pending := true;@      AdvanceEpoch(b);"
+  "prev_window msg_contain  @      return g.prevfirst <= r.stamp;@      return LatestOpen(b) & g.wfirst[g.nwin - 1] <= r.stamp;"
+  "merge_clear msg_three    @  if !br[b].pending then@  if true then"
 )
 
 # ============================================================================
