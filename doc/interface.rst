@@ -1159,6 +1159,7 @@ msg_phfault  2     4         2 and 2 2     phantom read or write, relaxed or par
 msg_phtime   2     4         2 and 2 2     phantom read or write, relaxed or partial second write of bridge 0, one timeout, late responses and containment
 msg_tworelax 2     4         2 and 0 1     two reads of bridge 0 from line 0, relaxed or partial second write of bridge 0, two ``ERROR`` messages, two containment windows and two clears, the AR hold
 msg_three    2     4         3 and 0 1     two reads of bridge 0 from line 0, three ``ERROR`` messages, three containment windows and three clears, a clear during the AR hold, a read accepted in the cycle of a clear
+msg_rdpoison 2     4         2 and 1 1     one read of bridge 0, relaxed or partial second write of bridge 0 merged over ``GRANT_DATA``, a poisoned home copy and poisoned ``READ_DATA``
 ============ ===== ========= ======= ===== ==================================================================================================================================================
 
 The columns give the lines, the home grant resources, the writes of bridge 0
@@ -1172,20 +1173,20 @@ while no grant of the line is live. In msg_tworead the second read is accepted
 only after the first, and it can wait at the gate behind the first across
 both clears. The properties apply as listed below.
 
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ =========
-Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail msg_tworead msg_rdpart msg_phfault msg_phtime msg_tworelax msg_three
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ =========
-one live grant per line            checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked
-strict order at the home           checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked
-read freshness                     no read   no read    checked    checked     checked    checked     no read      checked     checked    no read     no read    checked      checked
-no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom   no phantom  no phantom checked     checked    no phantom   no phantom
-merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked      no merge    checked    checked     checked    checked      no merge
-poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked      no poison   no poison  no poison   no poison  no poison    no poison
-read containment, both checks      no read   no read    checked    checked     no window  checked     no read      checked     checked    no read     no read    checked      checked
-AR hold waits on no later write    no read   no read    one clear  checked     no clear   no clear    no read      checked     one clear  no read     no read    checked      checked
-exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked
-deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ =========
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ ========== ============
+Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail msg_tworead msg_rdpart msg_phfault msg_phtime msg_tworelax msg_three  msg_rdpoison
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ ========== ============
+one live grant per line            checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
+strict order at the home           checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
+read freshness                     no read   no read    checked    checked     checked    checked     no read      checked     checked    no read     no read    checked      checked    checked
+no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom   no phantom  no phantom checked     checked    no phantom   no phantom no phantom
+merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked      no merge    checked    checked     checked    checked      no merge   checked
+poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked      no poison   no poison  no poison   no poison  no poison    no poison  checked
+read containment, both checks      no read   no read    checked    checked     no window  checked     no read      checked     checked    no read     no read    checked      checked    no window
+AR hold waits on no later write    no read   no read    one clear  checked     no clear   no clear    no read      checked     one clear  no read     no read    checked      checked    no clear
+exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
+deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ ========== ============
 
 12.2 Decisions made for the models
 ----------------------------------
@@ -1340,6 +1341,7 @@ msg_phfault  reads, retries and credit grants, timeouts and late responses, ``RE
 msg_phtime   reads, retries and credit grants, ``ERROR``, ``RETRY`` with a resource free, containment clear
 msg_tworelax phantom agent, writes of bridge 1, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
 msg_three    phantom agent, relaxed and partial writes, writes of bridge 1, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
+msg_rdpoison phantom agent, faults other than a poisoned home copy, containment, resource shortage and reclaim, a second write of bridge 1
 ============ ================================================================================================================================
 
 No configuration checks a phantom agent together with any fault, two reads
@@ -1367,6 +1369,11 @@ second review case 17, commits become visible in DAT.O order              msg_sn
 second review case 19, a retried line failed by containment ends          msg_retry   deadlock                                          29    test_contained_retry_ends_record
 section 8.3, a read is judged by every containment window since reset     msg_contain read stamped in an uncleared window answered OKAY 13    test_read_held_past_clear_relaxed_fail
 section 8.3, the gate keeps the first numbers of two closed windows       msg_tworead read stamped in an uncleared window answered OKAY 14    test_read_waits_across_two_clears
+section 8.3, ARREADY stays low while reads of the previous epoch wait     msg_tworead read outside every window answered by containment 19    none
+section 8.3, ARREADY is low in the cycle after a clear                    msg_contain read outside every window answered by containment 10    none
+section 8.3, a clear waits for the reads of the previous epoch            msg_contain read in a window answered from the fabric         18    none
+section 8.3, the previous epoch is judged by the window that ended it     msg_contain read in a window answered from the fabric         12    none
+section 8.3, a clear during the AR hold keeps the held first number       msg_three   read in a window answered from the fabric         24    none
 ========================================================================= =========== ================================================= ===== ======================================
 
 Removing the hold of finding 4 leaves the home to do something else with the
