@@ -1103,9 +1103,10 @@ and DAT.O are separate queues with no order between them. SNP and RSP.A (with
 the order that rule 3 needs. A message that its receiver does not expect in
 its current state is an error. The home follows section 3.6, and a phantom
 agent can read or write a line through it. Reads leave the AR queue of a
-bridge in acceptance order, and each read has its own tracker tag. The gate
-keeps the open window and the two latest closed windows, judges a read by the
-rule of section 8.3, and holds AR acceptance as section 8.3 requires.
+bridge in acceptance order, and each read has its own tracker tag. As in the
+bridge, each read carries a 1-bit read epoch, and the gate keeps the first
+numbers of two windows, one for each epoch. It judges a read by the rule of
+section 8.3 and holds AR acceptance as section 8.3 requires.
 
 The model checks the properties below in every reachable state. It also
 checks that no state other than the drained state is without a next step, and
@@ -1124,8 +1125,9 @@ deadlock and livelock.
 * A read answered from the fabric has no lost strict write at or below its
   stamp, unless the number of that write is at or below the strict sequence C
   of a clear taken before the read was accepted.
-* A read accepted while no window is open is answered by containment only
-  when a window opens later at or below its stamp.
+* A read is answered by containment exactly when a window that was open at
+  its acceptance, or that opened while it waited at the gate, has its first
+  number at or below its stamp.
 * While AR acceptance is held after a clear, every read that the hold waits
   for is answered by containment or has its stamp at or below the committed
   strict sequence, so the hold ends without any later write.
@@ -1133,12 +1135,12 @@ deadlock and livelock.
   credit grant and home resource is returned.
 
 The two containment checks of a read use their own record of clears and
-window openings, not the window table that the gate uses. Each configuration
+window openings, not the epochs and first numbers that the gate uses. Each configuration
 also has cover points for its events, and a run in which an enabled event is
 never reached fails.
 
 One configuration with every event ran past five minutes, so the model is
-checked in the nine configurations below. Each configuration enables a
+checked in the fourteen configurations below. Each configuration enables a
 subset of the events at the smallest size at which its requests collide.
 The first write of bridge 0 goes to line 0 and that of bridge 1 to line 0 or
 1. Later writes may go to any line.
@@ -1214,14 +1216,13 @@ specification.
   tag can name the line's snoop.
 * A request from a bridge never tells the home that the bridge's snooped grant
   has ended. Only the ``SNP_RSP``, ``COMMIT`` or ``CANCEL`` does.
-* The AR hold is a condition on the state. AR acceptance is held while a read
-  accepted before the previous clear that closed a window still waits at the
-  gate. The one-cycle hold after every clear that closes a window is left
-  out, because the model has no clock and explores every later acceptance of
-  a read anyway.
-* A read and a clear never take effect in one step. The case of section 8.3
-  in which a read accepted in the cycle of a clear counts as accepted no
-  later than that clear is not checked by the model.
+* A clear that closes a window is one step, and the cycle after it is a
+  second step, in which AR acceptance is held and the read epoch advances or
+  the clear starts to wait. No clear comes between the two, because APB
+  writes are at least two cycles apart.
+* A read accepted in the cycle of a clear is one step with that clear. It
+  takes the read epoch and the window of the start of that cycle. Only
+  msg_three has this step.
 
 12.3 Pipeline model
 -------------------
@@ -1291,7 +1292,11 @@ minutes, with or without a relaxed second write. With both reads on line 0
 and a relaxed second write the run finished, but with far more states than
 msg_tworead, which would bring it near the limit at the load of about 20 seen
 in earlier runs, so msg_tworead keeps every write strict. A relaxed line that fails above the
-stamp of a waiting read is checked with one read in msg_contain. The read
+stamp of a waiting read is checked with one read in msg_contain, and two reads
+meet a relaxed or partial write in msg_tworelax, which leaves out the writes
+of bridge 1 for that. Run through the same script, msg_phfault with one clear
+as well explored 1,508,136 states in 157 s at a load average of about 13, so
+msg_phfault leaves the clear out. The read
 with a faulted partial write was stopped while a poisoned home copy was a
 third fault kind, because its check that the drained state stays reachable
 was on course to run well past five minutes, so msg_rdpart leaves poison to
@@ -1301,26 +1306,24 @@ Every configuration leaves out the items below.
 
 * Every write is one line of its own AXI transaction, so B slots, bursts and
   zero-mask lines are absent.
-* Each bridge makes at most two writes. Only the second write of bridge 0 may
-  be relaxed or partial.
+* Each bridge makes at most two writes, except bridge 0 in msg_three, which
+  makes three. Only the second write of bridge 0 may be relaxed or partial.
 * Only bridge 0 reads, once from line 0 or the last line, except in
-  msg_tworead, where it reads twice from line 0. The gate judges a read only
+  msg_tworead, msg_tworelax and msg_three, where it reads twice from line 0. The gate judges a read only
   once it is ordered. A read that containment would answer earlier gets the
   same answer then, because a window never stops containing a read that it
   contains.
-* At most two windows open in a run, so the gate never drops a closed window
-  that a waiting read needs, and no clear closes a window while the AR hold
-  is already on. The model shows that the hold ends and what it waits for,
-  but not that it is needed.
+* At most two windows open in a run, except in msg_three, which has three.
 * The phantom agent acts once, on line 0, and never evicts on its own. A grant
   or read at the home writes back or invalidates its copy instead.
 * Each lane other than DAT.O in msg_snoop and msg_phread holds one message,
   and link credits are the room in a lane.
-* The retry limit is one, and ``COMP`` with error and poisoned ``READ_DATA``
-  are absent. Poison reaches the home copy only while the line has no live
+* The retry limit is one, and ``COMP`` with error is absent. Poisoned
+  ``READ_DATA`` occurs only in msg_rdpoison, and the model has no R channel,
+  so the RRESP it causes is not checked. Poison reaches the home copy only while the line has no live
   grant, because a merged ``COMMIT`` rewrites every byte.
-* At most one fault and one clear occur per run, except in msg_contain and
-  msg_tworead.
+* At most one fault and one clear occur per run, except in msg_contain,
+  msg_tworead, msg_tworelax and msg_three.
 
 Each configuration also leaves out the items below, and another configuration
 checks them.
@@ -1344,10 +1347,9 @@ msg_three    phantom agent, relaxed and partial writes, writes of bridge 1, read
 msg_rdpoison phantom agent, faults other than a poisoned home copy, containment, resource shortage and reclaim, a second write of bridge 1
 ============ ================================================================================================================================
 
-No configuration checks a phantom agent together with any fault, two reads
-together with a relaxed or partial write, or a third containment window. A
-third window is needed before the gate drops a closed window and before a
-clear can close a window while the AR hold is on.
+No configuration checks a phantom agent together with a read and a fault, or
+with a containment clear, and none checks a third window together with
+relaxed, partial or bridge 1 writes.
 
 12.5 Review faults in the models
 --------------------------------
