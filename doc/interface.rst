@@ -1135,9 +1135,9 @@ deadlock and livelock.
   credit grant and home resource is returned.
 
 The two containment checks of a read use their own record of clears and
-window openings, not the epochs and first numbers that the gate uses. Each configuration
-also has cover points for its events, and a run in which an enabled event is
-never reached fails.
+window openings, not the epochs and first numbers that the gate uses. Each
+configuration also has cover points for its events, and a run in which an
+enabled event is never reached fails.
 
 One configuration with every event ran past five minutes, so the model is
 checked in the fourteen configurations below. Each configuration enables a
@@ -1288,19 +1288,18 @@ states of msg_fault in 57 s on a less loaded machine.
 
 A second read multiplies the state count again. In trial runs built as the
 script builds them, two reads from either line did not finish within five
-minutes, with or without a relaxed second write. With both reads on line 0
-and a relaxed second write the run finished, but with far more states than
+minutes, with or without a relaxed second write. With both reads on line 0 and
+a relaxed second write the run finished, but with far more states than
 msg_tworead, which would bring it near the limit at the load of about 20 seen
-in earlier runs, so msg_tworead keeps every write strict. A relaxed line that fails above the
-stamp of a waiting read is checked with one read in msg_contain, and two reads
-meet a relaxed or partial write in msg_tworelax, which leaves out the writes
-of bridge 1 for that. Run through the same script, msg_phfault with one clear
-as well explored 1,508,136 states in 157 s at a load average of about 13, so
-msg_phfault leaves the clear out. The read
-with a faulted partial write was stopped while a poisoned home copy was a
-third fault kind, because its check that the drained state stays reachable
-was on course to run well past five minutes, so msg_rdpart leaves poison to
-msg_partfail.
+in earlier runs, so msg_tworead keeps every write strict. A relaxed line that
+fails above the stamp of a waiting read is checked with one read in
+msg_contain, and two reads meet a relaxed or partial write in msg_tworelax,
+which leaves out the writes of bridge 1 for that. Run through the same script,
+msg_phfault with one clear as well explored 1,508,136 states in 157 s at a
+load average of about 13, so msg_phfault leaves the clear out. The read with a
+faulted partial write was stopped while a poisoned home copy was a third fault
+kind, because its check that the drained state stays reachable was on course
+to run well past five minutes, so msg_rdpart leaves poison to msg_partfail.
 
 Every configuration leaves out the items below.
 
@@ -1309,10 +1308,10 @@ Every configuration leaves out the items below.
 * Each bridge makes at most two writes, except bridge 0 in msg_three, which
   makes three. Only the second write of bridge 0 may be relaxed or partial.
 * Only bridge 0 reads, once from line 0 or the last line, except in
-  msg_tworead, msg_tworelax and msg_three, where it reads twice from line 0. The gate judges a read only
-  once it is ordered. A read that containment would answer earlier gets the
-  same answer then, because a window never stops containing a read that it
-  contains.
+  msg_tworead, msg_tworelax and msg_three, where it reads twice from line 0.
+  The gate judges a read only once it is ordered. A read that containment
+  would answer earlier gets the same answer then, because a window never
+  stops containing a read that it contains.
 * At most two windows open in a run, except in msg_three, which has three.
 * The phantom agent acts once, on line 0, and never evicts on its own. A grant
   or read at the home writes back or invalidates its copy instead.
@@ -1320,8 +1319,9 @@ Every configuration leaves out the items below.
   and link credits are the room in a lane.
 * The retry limit is one, and ``COMP`` with error is absent. Poisoned
   ``READ_DATA`` occurs only in msg_rdpoison, and the model has no R channel,
-  so the RRESP it causes is not checked. Poison reaches the home copy only while the line has no live
-  grant, because a merged ``COMMIT`` rewrites every byte.
+  so the RRESP it causes is not checked. Poison reaches the home copy only
+  while the line has no live grant, because a merged ``COMMIT`` rewrites
+  every byte.
 * At most one fault and one clear occur per run, except in msg_contain,
   msg_tworead, msg_tworelax and msg_three.
 
@@ -1395,6 +1395,21 @@ window waits at the gate while a strict write of another line fails and its
 window is cleared. The copy then judges the read by the second window alone
 and answers it from the fabric, although the strict write at its stamp was
 lost.
+
+The last five copies were made from the model with read epochs, and their
+traces were measured by the script of deliberate test bugs beside the models,
+which ``make model`` does not run. The copy without the AR hold accepts a
+second read while a clear waits for the first, and at the clear's window it
+contains that read, although the read was accepted after the clear. The copy
+without the one-cycle hold accepts a read in the cycle after a clear, and the
+read then counts as a read of the previous epoch and is contained in the same
+way. The copy in which a clear never waits advances the epoch twice over a
+waiting read, which is then judged as a read of the current epoch and is
+answered from the fabric although it lies in a window. The copy that judges
+the previous epoch by the latest window answers a read stamped in a closed
+window from the fabric. The copy that takes the first number of every clear,
+even during the hold, judges a read by a third window that starts above its
+stamp instead of the second window, which contains it.
 
 13. Test Plan
 =============
