@@ -1246,30 +1246,38 @@ are left to the message model.
 The models are run by ``make model`` through the script beside them. Each run
 uses two threads and is stopped at five minutes, and a stopped run fails. The
 verifier is built with deadlock detection and without symmetry reduction. The
-figures below were measured in one run of ``make model`` on a shared machine
-whose load average was between 6 and 10 on eight cores, and the time is that
-of the check alone, without building the verifier. Building the ten verifiers
-took most of the 30 minutes of the whole run.
+figures below were measured with the script of ``make model``, run for one or
+a few configurations at a time on a shared machine whose load average was
+between 11 and 17 on eight cores. The time is that of the check alone, without
+building the verifier, which took two to six minutes for each configuration.
+msg_contain, msg_tworead, msg_phtime and msg_three were measured before
+``READ_DATA`` carried poison, which cannot reach them because no home copy
+turns poisoned in them. msg_retry is read from its log, because the run of
+``make model`` that checked it was stopped before it printed its result.
 
 ============ ========= =========== ===== ======
 Run          States    Rules fired Time  Result
 ============ ========= =========== ===== ======
-msg_snoop    130,007   447,226     10 s  pass
-msg_retry    1,343,434 5,536,040   142 s pass
-msg_fault    917,584   3,231,144   76 s  pass
-msg_contain  458,662   1,750,919   36 s  pass
-msg_phread   500,527   1,802,876   42 s  pass
-msg_rdshort  177,958   669,629     17 s  pass
-msg_partfail 39,623    119,323     2 s   pass
-msg_tworead  859,444   3,591,027   69 s  pass
-msg_rdpart   835,416   3,130,080   64 s  pass
+msg_snoop    130,007   447,226     13 s  pass
+msg_retry    1,343,434 5,536,040   133 s pass
+msg_fault    1,024,261 3,685,421   84 s  pass
+msg_contain  632,457   2,517,894   51 s  pass
+msg_phread   500,527   1,802,876   51 s  pass
+msg_rdshort  177,958   669,629     19 s  pass
+msg_partfail 48,526    150,541     4 s   pass
+msg_tworead  1,222,740 5,319,309   118 s pass
+msg_rdpart   1,008,887 3,874,095   93 s  pass
+msg_phfault  729,228   2,889,787   64 s  pass
+msg_phtime   565,770   2,141,601   69 s  pass
+msg_tworelax 97,775    312,363     7 s   pass
+msg_three    827,881   2,961,503   95 s  pass
+msg_rdpoison 312,966   1,047,771   28 s  pass
 pipe         42,352    157,912     3 s   pass
 ============ ========= =========== ===== ======
 
-The time of a run grows with the load. Earlier runs of ``make model`` at a
-load average of about 20 found the same states for the first seven
-configurations and the pipeline. There msg_fault took 293 s, and two runs of
-msg_retry were stopped at five minutes while they proved that the drained
+The time of a run grows with the load. With the earlier gate, runs of ``make
+model`` at a load average of about 20 took 293 s for msg_fault, and two runs
+of msg_retry were stopped at five minutes while they proved that the drained
 state stays reachable, after exploring its states in 197 s and 241 s.
 
 A snoop configuration that also held the read explored about 3.9 million
@@ -1371,9 +1379,9 @@ second review case 17, commits become visible in DAT.O order              msg_sn
 second review case 19, a retried line failed by containment ends          msg_retry   deadlock                                          29    test_contained_retry_ends_record
 section 8.3, a read is judged by every containment window since reset     msg_contain read stamped in an uncleared window answered OKAY 13    test_read_held_past_clear_relaxed_fail
 section 8.3, the gate keeps the first numbers of two closed windows       msg_tworead read stamped in an uncleared window answered OKAY 14    test_read_waits_across_two_clears
-section 8.3, ARREADY stays low while reads of the previous epoch wait     msg_tworead read outside every window answered by containment 19    none
+section 8.3, ARREADY stays low while reads of the previous epoch wait     msg_tworead read outside every window answered by containment 21    none
 section 8.3, ARREADY is low in the cycle after a clear                    msg_contain read outside every window answered by containment 10    none
-section 8.3, a clear waits for the reads of the previous epoch            msg_contain read in a window answered from the fabric         18    none
+section 8.3, a clear waits for the reads of the previous epoch            msg_contain read in a window answered from the fabric         23    none
 section 8.3, the previous epoch is judged by the window that ended it     msg_contain read in a window answered from the fabric         12    none
 section 8.3, a clear during the AR hold keeps the held first number       msg_three   read in a window answered from the fabric         24    none
 ========================================================================= =========== ================================================= ===== ======================================
