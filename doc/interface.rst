@@ -1123,9 +1123,10 @@ and DAT.O are separate queues with no order between them. SNP and RSP.A (with
 the order that rule 3 needs. A message that its receiver does not expect in
 its current state is an error. The home follows section 3.6, and a phantom
 agent can read or write a line through it. Reads leave the AR queue of a
-bridge in acceptance order, and each read has its own tracker tag. The gate
-keeps the open window and the two latest closed windows, judges a read by the
-rule of section 8.3, and holds AR acceptance as section 8.3 requires.
+bridge in acceptance order, and each read has its own tracker tag. As in the
+bridge, each read carries a 1-bit read epoch, and the gate keeps the first
+numbers of two windows, one for each epoch. It judges a read by the rule of
+section 8.3 and holds AR acceptance as section 8.3 requires.
 
 The model checks the properties below in every reachable state. It also
 checks that no state other than the drained state is without a next step, and
@@ -1144,8 +1145,9 @@ deadlock and livelock.
 * A read answered from the fabric has no lost strict write at or below its
   stamp, unless the number of that write is at or below the strict sequence C
   of a clear taken before the read was accepted.
-* A read accepted while no window is open is answered by containment only
-  when a window opens later at or below its stamp.
+* A read is answered by containment exactly when a window that was open at
+  its acceptance, or that opened while it waited at the gate, has its first
+  number at or below its stamp.
 * While AR acceptance is held after a clear, every read that the hold waits
   for is answered by containment or has its stamp at or below the committed
   strict sequence, so the hold ends without any later write.
@@ -1153,12 +1155,12 @@ deadlock and livelock.
   credit grant and home resource is returned.
 
 The two containment checks of a read use their own record of clears and
-window openings, not the window table that the gate uses. Each configuration
-also has cover points for its events, and a run in which an enabled event is
-never reached fails.
+window openings, not the epochs and first numbers that the gate uses. Each
+configuration also has cover points for its events, and a run in which an
+enabled event is never reached fails.
 
 One configuration with every event ran past five minutes, so the model is
-checked in the nine configurations below. Each configuration enables a
+checked in the fourteen configurations below. Each configuration enables a
 subset of the events at the smallest size at which its requests collide.
 The first write of bridge 0 goes to line 0 and that of bridge 1 to line 0 or
 1. Later writes may go to any line.
@@ -1175,6 +1177,11 @@ msg_rdshort  3     2         2 and 1 1     one read that needs a grant resource,
 msg_partfail 2     4         2 and 1 1     partial second write of bridge 0 merged over ``GRANT_DATA``, one ``ERROR``, timeout or poisoned home copy, late responses, containment and one clear
 msg_tworead  2     4         2 and 1 1     two reads of bridge 0 from line 0 in one AR queue, strict writes, two ``ERROR`` messages, two containment windows and two clears, the AR hold after the second clear
 msg_rdpart   2     4         2 and 1 1     one read of bridge 0, partial second write of bridge 0 merged over ``GRANT_DATA``, one ``ERROR`` or timeout, late responses, containment and one clear
+msg_phfault  2     4         2 and 2 2     phantom read or write, relaxed or partial second write of bridge 0, one ``ERROR`` and containment, snoops, cancel and head protection
+msg_phtime   2     4         2 and 2 2     phantom read or write, relaxed or partial second write of bridge 0, one timeout, late responses and containment
+msg_tworelax 2     4         2 and 0 1     two reads of bridge 0 from line 0, relaxed or partial second write of bridge 0, two ``ERROR`` messages, two containment windows and two clears, the AR hold
+msg_three    2     4         3 and 0 1     two reads of bridge 0 from line 0, three ``ERROR`` messages, three containment windows and three clears, a clear during the AR hold, a read accepted in the cycle of a clear
+msg_rdpoison 2     4         2 and 1 1     one read of bridge 0, relaxed or partial second write of bridge 0 merged over ``GRANT_DATA``, a poisoned home copy and poisoned ``READ_DATA``
 ============ ===== ========= ======= ===== ==================================================================================================================================================
 
 The columns give the lines, the home grant resources, the writes of bridge 0
@@ -1188,20 +1195,20 @@ while no grant of the line is live. In msg_tworead the second read is accepted
 only after the first, and it can wait at the gate behind the first across
 both clears. The properties apply as listed below.
 
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
-Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail msg_tworead msg_rdpart
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
-one live grant per line            checked   checked    checked    checked     checked    checked     checked      checked     checked
-strict order at the home           checked   checked    checked    checked     checked    checked     checked      checked     checked
-read freshness                     no read   no read    checked    checked     checked    checked     no read      checked     checked
-no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom   no phantom  no phantom
-merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked      no merge    checked
-poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked      no poison   no poison
-read containment, both checks      no read   no read    checked    checked     no window  checked     no read      checked     checked
-AR hold waits on no later write    no read   no read    one clear  checked     no clear   no clear    no read      checked     one clear
-exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked      checked     checked
-deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked      checked     checked
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ==========
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ ========== ============
+Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail msg_tworead msg_rdpart msg_phfault msg_phtime msg_tworelax msg_three  msg_rdpoison
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ ========== ============
+one live grant per line            checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
+strict order at the home           checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
+read freshness                     no read   no read    checked    checked     checked    checked     no read      checked     checked    no read     no read    checked      checked    checked
+no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom   no phantom  no phantom checked     checked    no phantom   no phantom no phantom
+merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked      no merge    checked    checked     checked    checked      no merge   checked
+poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked      no poison   no poison  no poison   no poison  no poison    no poison  checked
+read containment, both checks      no read   no read    checked    checked     no window  checked     no read      checked     checked    no read     no read    checked      checked    no window
+AR hold waits on no later write    no read   no read    one clear  checked     no clear   no clear    no read      checked     one clear  no read     no read    checked      checked    no clear
+exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
+deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
+================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ ========== ============
 
 12.2 Decisions made for the models
 ----------------------------------
@@ -1229,14 +1236,13 @@ specification.
   tag can name the line's snoop.
 * A request from a bridge never tells the home that the bridge's snooped grant
   has ended. Only the ``SNP_RSP``, ``COMMIT`` or ``CANCEL`` does.
-* The AR hold is a condition on the state. AR acceptance is held while a read
-  accepted before the previous clear that closed a window still waits at the
-  gate. The one-cycle hold after every clear that closes a window is left
-  out, because the model has no clock and explores every later acceptance of
-  a read anyway.
-* A read and a clear never take effect in one step. The case of section 8.3
-  in which a read accepted in the cycle of a clear counts as accepted no
-  later than that clear is not checked by the model.
+* A clear that closes a window is one step, and the cycle after it is a
+  second step, in which AR acceptance is held and the read epoch advances or
+  the clear starts to wait. No clear comes between the two, because APB
+  writes are at least two cycles apart.
+* A read accepted in the cycle of a clear is one step with that clear. It
+  takes the read epoch and the window of the start of that cycle. Only
+  msg_three has this step.
 
 12.3 Pipeline model
 -------------------
@@ -1260,30 +1266,38 @@ are left to the message model.
 The models are run by ``make model`` through the script beside them. Each run
 uses two threads and is stopped at five minutes, and a stopped run fails. The
 verifier is built with deadlock detection and without symmetry reduction. The
-figures below were measured in one run of ``make model`` on a shared machine
-whose load average was between 6 and 10 on eight cores, and the time is that
-of the check alone, without building the verifier. Building the ten verifiers
-took most of the 30 minutes of the whole run.
+figures below were measured with the script of ``make model``, run for one or
+a few configurations at a time on a shared machine whose load average was
+between 11 and 17 on eight cores. The time is that of the check alone, without
+building the verifier, which took two to six minutes for each configuration.
+msg_contain, msg_tworead, msg_phtime and msg_three were measured before
+``READ_DATA`` carried poison, which cannot reach them because no home copy
+turns poisoned in them. msg_retry is read from its log, because the run of
+``make model`` that checked it was stopped before it printed its result.
 
 ============ ========= =========== ===== ======
 Run          States    Rules fired Time  Result
 ============ ========= =========== ===== ======
-msg_snoop    130,007   447,226     10 s  pass
-msg_retry    1,343,434 5,536,040   142 s pass
-msg_fault    917,584   3,231,144   76 s  pass
-msg_contain  458,662   1,750,919   36 s  pass
-msg_phread   500,527   1,802,876   42 s  pass
-msg_rdshort  177,958   669,629     17 s  pass
-msg_partfail 39,623    119,323     2 s   pass
-msg_tworead  859,444   3,591,027   69 s  pass
-msg_rdpart   835,416   3,130,080   64 s  pass
+msg_snoop    130,007   447,226     13 s  pass
+msg_retry    1,343,434 5,536,040   133 s pass
+msg_fault    1,024,261 3,685,421   84 s  pass
+msg_contain  632,457   2,517,894   51 s  pass
+msg_phread   500,527   1,802,876   51 s  pass
+msg_rdshort  177,958   669,629     19 s  pass
+msg_partfail 48,526    150,541     4 s   pass
+msg_tworead  1,222,740 5,319,309   118 s pass
+msg_rdpart   1,008,887 3,874,095   93 s  pass
+msg_phfault  729,228   2,889,787   64 s  pass
+msg_phtime   565,770   2,141,601   69 s  pass
+msg_tworelax 97,775    312,363     7 s   pass
+msg_three    827,881   2,961,503   95 s  pass
+msg_rdpoison 312,966   1,047,771   28 s  pass
 pipe         42,352    157,912     3 s   pass
 ============ ========= =========== ===== ======
 
-The time of a run grows with the load. Earlier runs of ``make model`` at a
-load average of about 20 found the same states for the first seven
-configurations and the pipeline. There msg_fault took 293 s, and two runs of
-msg_retry were stopped at five minutes while they proved that the drained
+The time of a run grows with the load. With the earlier gate, runs of ``make
+model`` at a load average of about 20 took 293 s for msg_fault, and two runs
+of msg_retry were stopped at five minutes while they proved that the drained
 state stays reachable, after exploring its states in 197 s and 241 s.
 
 A snoop configuration that also held the read explored about 3.9 million
@@ -1302,40 +1316,42 @@ states of msg_fault in 57 s on a less loaded machine.
 
 A second read multiplies the state count again. In trial runs built as the
 script builds them, two reads from either line did not finish within five
-minutes, with or without a relaxed second write. With both reads on line 0
-and a relaxed second write the run finished, but with far more states than
+minutes, with or without a relaxed second write. With both reads on line 0 and
+a relaxed second write the run finished, but with far more states than
 msg_tworead, which would bring it near the limit at the load of about 20 seen
-in earlier runs, so msg_tworead keeps every write strict. A relaxed line that fails above the
-stamp of a waiting read is checked with one read in msg_contain. The read
-with a faulted partial write was stopped while a poisoned home copy was a
-third fault kind, because its check that the drained state stays reachable
-was on course to run well past five minutes, so msg_rdpart leaves poison to
-msg_partfail.
+in earlier runs, so msg_tworead keeps every write strict. A relaxed line that
+fails above the stamp of a waiting read is checked with one read in
+msg_contain, and two reads meet a relaxed or partial write in msg_tworelax,
+which leaves out the writes of bridge 1 for that. Run through the same script,
+msg_phfault with one clear as well explored 1,508,136 states in 157 s at a
+load average of about 13, so msg_phfault leaves the clear out. The read with a
+faulted partial write was stopped while a poisoned home copy was a third fault
+kind, because its check that the drained state stays reachable was on course
+to run well past five minutes, so msg_rdpart leaves poison to msg_partfail.
 
 Every configuration leaves out the items below.
 
 * Every write is one line of its own AXI transaction, so B slots, bursts and
   zero-mask lines are absent.
-* Each bridge makes at most two writes. Only the second write of bridge 0 may
-  be relaxed or partial.
+* Each bridge makes at most two writes, except bridge 0 in msg_three, which
+  makes three. Only the second write of bridge 0 may be relaxed or partial.
 * Only bridge 0 reads, once from line 0 or the last line, except in
-  msg_tworead, where it reads twice from line 0. The gate judges a read only
-  once it is ordered. A read that containment would answer earlier gets the
-  same answer then, because a window never stops containing a read that it
-  contains.
-* At most two windows open in a run, so the gate never drops a closed window
-  that a waiting read needs, and no clear closes a window while the AR hold
-  is already on. The model shows that the hold ends and what it waits for,
-  but not that it is needed.
+  msg_tworead, msg_tworelax and msg_three, where it reads twice from line 0.
+  The gate judges a read only once it is ordered. A read that containment
+  would answer earlier gets the same answer then, because a window never
+  stops containing a read that it contains.
+* At most two windows open in a run, except in msg_three, which has three.
 * The phantom agent acts once, on line 0, and never evicts on its own. A grant
   or read at the home writes back or invalidates its copy instead.
 * Each lane other than DAT.O in msg_snoop and msg_phread holds one message,
   and link credits are the room in a lane.
-* The retry limit is one, and ``COMP`` with error and poisoned ``READ_DATA``
-  are absent. Poison reaches the home copy only while the line has no live
-  grant, because a merged ``COMMIT`` rewrites every byte.
-* At most one fault and one clear occur per run, except in msg_contain and
-  msg_tworead.
+* The retry limit is one, and ``COMP`` with error is absent. Poisoned
+  ``READ_DATA`` occurs only in msg_rdpoison, and the model has no R channel,
+  so the RRESP it causes is not checked. Poison reaches the home copy only
+  while the line has no live grant, because a merged ``COMMIT`` rewrites
+  every byte.
+* At most one fault and one clear occur per run, except in msg_contain,
+  msg_tworead, msg_tworelax and msg_three.
 
 Each configuration also leaves out the items below, and another configuration
 checks them.
@@ -1352,12 +1368,16 @@ msg_rdshort  phantom agent, relaxed and partial writes, faults other than the re
 msg_partfail phantom agent, reads, resource shortage and reclaim, ``RETRY`` with a resource free, a second write of bridge 1
 msg_tworead  phantom agent, relaxed and partial writes, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage, a second write of bridge 1
 msg_rdpart   phantom agent, a poisoned home copy, resource shortage and reclaim, ``RETRY`` with a resource free, a second write of bridge 1, a second read
+msg_phfault  reads, retries and credit grants, timeouts and late responses, ``RETRY`` with a resource free, containment clear
+msg_phtime   reads, retries and credit grants, ``ERROR``, ``RETRY`` with a resource free, containment clear
+msg_tworelax phantom agent, writes of bridge 1, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
+msg_three    phantom agent, relaxed and partial writes, writes of bridge 1, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
+msg_rdpoison phantom agent, faults other than a poisoned home copy, containment, resource shortage and reclaim, a second write of bridge 1
 ============ ================================================================================================================================
 
-No configuration checks a phantom agent together with any fault, two reads
-together with a relaxed or partial write, or a third containment window. A
-third window is needed before the gate drops a closed window and before a
-clear can close a window while the AR hold is on.
+No configuration checks a phantom agent together with a read and a fault, or
+with a containment clear, and none checks a third window together with
+relaxed, partial or bridge 1 writes.
 
 12.5 Review faults in the models
 --------------------------------
@@ -1379,6 +1399,11 @@ second review case 17, commits become visible in DAT.O order              msg_sn
 second review case 19, a retried line failed by containment ends          msg_retry   deadlock                                          29    test_contained_retry_ends_record
 section 8.3, a read is judged by every containment window since reset     msg_contain read stamped in an uncleared window answered OKAY 13    test_read_held_past_clear_relaxed_fail
 section 8.3, the gate keeps the first numbers of two closed windows       msg_tworead read stamped in an uncleared window answered OKAY 14    test_read_waits_across_two_clears
+section 8.3, ARREADY stays low while reads of the previous epoch wait     msg_tworead read outside every window answered by containment 21    none
+section 8.3, ARREADY is low in the cycle after a clear                    msg_contain read outside every window answered by containment 10    none
+section 8.3, a clear waits for the reads of the previous epoch            msg_contain read in a window answered from the fabric         23    none
+section 8.3, the previous epoch is judged by the window that ended it     msg_contain read in a window answered from the fabric         12    none
+section 8.3, a clear during the AR hold keeps the held first number       msg_three   read in a window answered from the fabric         24    none
 ========================================================================= =========== ================================================= ===== ======================================
 
 Removing the hold of finding 4 leaves the home to do something else with the
@@ -1398,6 +1423,21 @@ window waits at the gate while a strict write of another line fails and its
 window is cleared. The copy then judges the read by the second window alone
 and answers it from the fabric, although the strict write at its stamp was
 lost.
+
+The last five copies were made from the model with read epochs, and their
+traces were measured by the script of deliberate test bugs beside the models,
+which ``make model`` does not run. The copy without the AR hold accepts a
+second read while a clear waits for the first, and at the clear's window it
+contains that read, although the read was accepted after the clear. The copy
+without the one-cycle hold accepts a read in the cycle after a clear, and the
+read then counts as a read of the previous epoch and is contained in the same
+way. The copy in which a clear never waits advances the epoch twice over a
+waiting read, which is then judged as a read of the current epoch and is
+answered from the fabric although it lies in a window. The copy that judges
+the previous epoch by the latest window answers a read stamped in a closed
+window from the fabric. The copy that takes the first number of every clear,
+even during the hold, judges a read by a third window that starts above its
+stamp instead of the second window, which contains it.
 
 13. Test Plan
 =============
