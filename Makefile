@@ -24,7 +24,7 @@ PARAMS_no_relaxed := RELAXED_EN=0
 vl_params   = $(foreach p,$(PARAMS_$(1)),-G$(p))
 sl_params   = $(foreach p,$(PARAMS_$(1)),-G $(p))
 
-.PHONY: all lint elab test coverage regress model formal age-area synth synth-reduced mutants clean
+.PHONY: all lint elab test coverage regress model model-faulty formal age-area synth synth-reduced mutants clean
 
 all: lint elab test coverage formal mutants
 
@@ -97,6 +97,10 @@ regress:
 
 model:
 	bash dv/protocol/run_models.sh $(BUILD)/model
+
+# Deliberate test bugs in copies of the message model, each of which must fail
+model-faulty:
+	bash dv/protocol/run_faulty.sh $(BUILD)/model_faulty
 
 # Every task must end PASS, so an undecided or timed-out proof fails
 formal:

@@ -1424,9 +1424,11 @@ window is cleared. The copy then judges the read by the second window alone
 and answers it from the fabric, although the strict write at its stamp was
 lost.
 
+The two copies for section 8.3 above were made from an earlier model, whose
+gate kept a table of closed windows, and their traces come from that model.
 The last five copies were made from the model with read epochs, and their
-traces were measured by the script of deliberate test bugs beside the models,
-which ``make model`` does not run. The copy without the AR hold accepts a
+traces were measured by ``make model-faulty``, which ``make model`` does not
+run. The copy without the AR hold accepts a
 second read while a clear waits for the first, and at the clear's window it
 contains that read, although the read was accepted after the clear. The copy
 without the one-cycle hold accepts a read in the cycle after a clear, and the

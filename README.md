@@ -91,6 +91,7 @@ the names of any other tool that is missing.
 | `make formal` | every SymbiYosys task of `dv/formal/` must end PASS, so an undecided proof fails | yes |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy, builds it at reduced sizes and runs its catching test; fails on an unwaived survivor, a row that does not build or whose line is gone, a crash or a time-out | yes |
 | `make model` | rumur on the protocol models | no |
+| `make model-faulty` | copies of the message model with deliberate test bugs, each of which must fail with a counterexample | no |
 | `make regress` | the four random top-level tests on seeds 1001 to 1050 on each reduced build | no |
 | `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count | no |
 | `make synth` | synthesis of the full-size build on ASAP7, unit by unit, with cells, area, flops, output drivers and slow-corner setup slack before placement per unit | no |
@@ -256,6 +257,6 @@ listed in the runners' known-issue lists.
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | one live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the reorder buffer delivery bound only at two trackers. A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | a merge done that arrives after a drop is outside the ordering proof's environment (the merge engine excludes it, and simulation checks it). The ordering proof and unit bench query only trackers that hold or receive a grant, while the snoop unit also queries a tracker whose record was still requesting at the lookup (force and drop stay low and the answer is `RELEASED`), which is reasoned, not proved. |
-| protocol model gaps | no configuration checks a phantom agent together with any fault, two reads together with a relaxed or partial write, or a third containment window, so the read gate dropping a closed window and a clear during the AR hold are not model-checked, and a model without the AR hold would still pass. Poisoned read data, the one-cycle AR hold and a read accepted in the cycle of a clear are not modeled. The retry and fault configurations come near the five-minute limit at a load average of about 20. |
+| protocol model gaps | the read gate is modelled with read epochs as in the bridge. No configuration checks a phantom agent with a read and a fault or with a clear, a third window with relaxed, partial or second-bridge writes, two reads of the last line, or a `COMP` that reports an error, and the RRESP of poisoned `READ_DATA` is not modelled, because the model has no R channel. The phantom-with-fault configuration leaves out the clear to stay under five minutes. |
 | full-size mapping script | with the flow's speed script a full-size run spent over half an hour in ABC on four units and was stopped, so `make synth` uses the area script. |
 | reset at time zero in simulation | a flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock. The testbench checks outputs from the second edge. |
