@@ -88,10 +88,12 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION    = 40
 
 # The buffers unit is 19 register-file macros and over 3,000 port bits with
-# little logic between them, so its die is set by routing. At 40% its global
-# route overflows beside the macros.
+# little logic between them, so its die is set by routing. With the common
+# settings its global route overflows beside the macros, whose pins need
+# wider channels.
 ifeq ($(AGL_UNIT),agl_line_buffer)
   export CORE_UTILIZATION  = 30
+  export MACRO_PLACE_HALO  = 4 4
 endif
 export PLACE_DENSITY       = 0.60
 export TNS_END_PERCENT     = 100
