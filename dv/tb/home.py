@@ -855,6 +855,10 @@ class HomeNode(HomeCore):
     def crd_tokens(self):
         return self.link.crd_tokens
 
+    @crd_tokens.setter
+    def crd_tokens(self, value):
+        self.link.crd_tokens = value
+
     @property
     def link_cycle(self):
         return self.link.link_cycle

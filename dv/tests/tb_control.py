@@ -2378,7 +2378,7 @@ def send_snoop(home, line):
     check(state.snoop is None, f"line 0x{line:x} already has a snoop outstanding")
     grant = state.grant
     if grant is None or grant.state != "granted":
-        grant = Grant(0, REQ_GRANT_FULL, home.now)
+        grant = Grant(home.link, 0, REQ_GRANT_FULL, home.now)
     home._snoop(line, grant, "test")
     check(state.snoop is not None, f"no snoop tag free for line 0x{line:x}")
     return state.snoop.stag
