@@ -131,8 +131,11 @@ D pins and macro inputs at the slow corner before placement, against the
 | `make age-area`, age matrix alone at 128 entries | 98,300 | | 8,128 | | before the single-triangle rework the same command gave 180,989 cells and 16,384 flops |
 
 Every output is driven by a flop in both runs. The full-size run used the
-released RTL, read the design in 1 minute and mapped it in 36 minutes with a
-peak of 2.5 GB, and its worst output path leaves 1,427 ps. The reduced run
+RTL before the retry age hold, which adds a 16-bit count and compare to the
+fabric engine, and a run on the final RTL was stopped during synthesis to
+free memory for the layouts. The full-size run read the design in 1 minute
+and mapped it in 36 minutes with a peak of 2.5 GB, and its worst output path
+leaves 1,427 ps. The reduced run
 comes from an earlier revision, before the containment-window,
 head-protection, sequence-hold and quiesce changes.
 
@@ -140,13 +143,13 @@ Other results are listed below.
 
 | Check | Result |
 |---|---|
-| `make coverage` | 164 runs merged: 98.9% of lines (1,985 of 2,007) and 99.2% of branches (585 of 590) of `rtl/`, with 152 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 93.3% and 97.8%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 19 test plan cover points of that run are hit, and the three added after it (`agl_rd_arq.c_seq_hold`, `agl_iocb.c_quiesce_meets_aw`, `agl_iocb.c_quiesce_waits_for_inputs`) were hit 827, 10 and 2,125 times in its data. The remaining holes are constant functions folded at build time, the RAM model's read-during-write case and short arms in the commit select, the retry tree and the burst splitter |
+| `make coverage` | 171 runs merged: 98.9% of lines (1,994 of 2,016) and 99.2% of branches (587 of 592) of `rtl/`, with 160 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 93.3% and 97.8%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 26 test plan cover points are hit. The remaining holes are constant functions folded at build time, the RAM model's read-during-write case and short arms in the commit select, the retry tree and the burst splitter |
 | `make formal` | unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line, one forced during its merge included, retires forced), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), and the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded: one live grant per line in a four-record snoop unit to depth 16, and every decided snoop answered within 9 cycles on the decision stage to depth 13 |
 | `make mutants` | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value that is overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test |
-| `make model` | ten runs pass: snoop configuration 130,007 states in 10 s, retry 1,343,434 in 142 s, fault 917,584 in 76 s, two-window containment 458,662 in 36 s, phantom-owner read 500,527 in 42 s, read under resource shortage 177,958 in 17 s, faulted partial write 39,623 in 2 s, two reads across two clears 859,444 in 69 s, read with a faulted partial write 835,416 in 64 s, pipeline model 42,352 in 3 s, at a load average of 6 to 10. A copy with the single-window containment rule fails with a 13-step counterexample, and a copy whose read gate keeps one closed window fails the two-read run with a 14-step counterexample |
-| `make regress` | 450 runs of `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` (seeds 1001 to 1050, three reduced builds, 66.5 minutes on 3 workers) all passed, on the RTL before the sequence hold, the quiesce acknowledge change and the merge fixes. `test_fault_mix_dense` joined the regression afterwards, and its 150 runs on the same seeds and builds gave 148 passed and 2 failed on the ordering-engine assertion `a_merge_done_expected` (small seed 1029, small_no_relaxed seed 1007). Both came from a failed line's stale record index that blocked the `GRANT_DATA` of the record's next owner, and both pass on the fixed RTL, where they run in CI. On the final RTL the whole regression, 600 runs of the four tests on seeds 1001 to 1050 and the three reduced builds, passed, in two parts (seeds 1001 to 1010 on 5 workers, 1011 to 1050 on 6 workers, 28 minutes in all) |
+| `make model` | fifteen configurations, each passing with every enabled cover point reached: snoop 130,007 states in 13 s, retry 1,343,434 in 133 s, fault 1,024,261 in 84 s, two-window containment 632,457 in 51 s, phantom-owner read 500,527 in 51 s, read under resource shortage 177,958 in 19 s, faulted partial write 48,526 in 4 s, two reads across two clears 1,222,740 in 118 s, read with a faulted partial write 1,008,887 in 93 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 69 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 95 s, poisoned `READ_DATA` 312,966 in 28 s, pipeline model 42,352 in 3 s, at a load average of 11 to 17. These were run one or a few configurations at a time through the same script, not as one `make model` run, and four of them before poison was added to `READ_DATA`, which their configurations do not reach. the script that `make model-faulty` runs gave the five deliberate read-gate bugs of section 12.5 of the specification, each caught with a counterexample of 10 to 24 steps |
+| `make regress` | 450 runs of `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` (seeds 1001 to 1050, three reduced builds, 66.5 minutes on 3 workers) all passed, on the RTL before the sequence hold, the quiesce acknowledge change and the merge fixes. `test_fault_mix_dense` joined the regression afterwards, and its 150 runs on the same seeds and builds gave 148 passed and 2 failed on the ordering-engine assertion `a_merge_done_expected` (small seed 1029, small_no_relaxed seed 1007). Both came from a failed line's stale record index that blocked the `GRANT_DATA` of the record's next owner, and both pass on the fixed RTL, where they run in CI. On the RTL before the retry age hold the whole regression, 600 runs of the four tests on seeds 1001 to 1050 and the three reduced builds, passed, in two parts (seeds 1001 to 1010 on 5 workers, 1011 to 1050 on 6 workers, 28 minutes in all). It has not been run since the retry age hold was added |
 | `make pnr` | revision 146954c at the layout sizes, one attempt per unit: the fabric engine passes (17,233 cells, every net routed, no DRC violation, worst slack WC setup +422.4 ps, WC hold +31.3 ps, BC setup +857.2 ps, BC hold +29.5 ps, 113 minutes). Merge (4,527 cells), ordering (6,270) and control (4,964) are routed with no DRC violation and meet hold at both corners, but fail setup at WC (-49.1, -420.1 and -68.2 ps) and BC (-24.4, -192.4 and -33.2 ps) on their input-to-output paths alone. The front end was stopped in detailed routing, the buffers stopped with an error in clock-tree synthesis on hold repair at the macro inputs, and the snoop unit and read engine were not run. Details are in Physical Layout |
-| `make gls` | netlist of the top at the layout sizes (86,408 cells, final RTL) in Icarus: all 17 control outputs known in every one of 205 sampled cycles from the fourth reset cycle on, when started from unknown state, and `test_incr_full_lines` and `test_read_behind_strict_write` pass through the home and reference models |
+| `make gls` | netlist of the top at the layout sizes (86,540 cells, final RTL) in Icarus: all 17 control outputs known in every one of 205 sampled cycles from the fourth reset cycle on, when started from unknown state, and `test_incr_full_lines` (430 s) and `test_read_behind_strict_write` (889 s) pass through the home and reference models |
 | CI time | `.ci/run` on a fresh clone with an empty HOME took 45 minutes on this 8-core machine, with two unit layouts running beside it: lint and elaboration of the three builds, the 13 proof tasks (all PASS) beside the test builds, 205 test cases (all passed, in 6 minutes on 8 workers), coverage, and the mutants. The half-hour aim is missed, and no 2-core run has been timed |
 
 ## Physical Layout
