@@ -146,9 +146,9 @@ Other results are listed below.
 | `make coverage` | 171 runs merged: 98.9% of lines (1,994 of 2,016) and 99.2% of branches (587 of 592) of `rtl/`, with 160 checker lines excluded. Per unit, lines and branches: buffer 100% and 100%, common 93.3% and 97.8%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 26 test plan cover points are hit. The remaining holes are constant functions folded at build time, the RAM model's read-during-write case and short arms in the commit select, the retry tree and the burst splitter |
 | `make formal` | unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line, one forced during its merge included, retires forced), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), and the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded: one live grant per line in a four-record snoop unit to depth 16, and every decided snoop answered within 9 cycles on the decision stage to depth 13 |
 | `make mutants` | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value that is overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test |
-| `make model` | fifteen configurations, each passing with every enabled cover point reached: snoop 130,007 states in 13 s, retry 1,343,434 in 133 s, fault 1,024,261 in 84 s, two-window containment 632,457 in 51 s, phantom-owner read 500,527 in 51 s, read under resource shortage 177,958 in 19 s, faulted partial write 48,526 in 4 s, two reads across two clears 1,222,740 in 118 s, read with a faulted partial write 1,008,887 in 93 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 69 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 95 s, poisoned `READ_DATA` 312,966 in 28 s, pipeline model 42,352 in 3 s, at a load average of 11 to 17. These were run one or a few configurations at a time through the same script, not as one `make model` run, and four of them before poison was added to `READ_DATA`, which their configurations do not reach. the script that `make model-faulty` runs gave the five deliberate read-gate bugs of section 12.5 of the specification, each caught with a counterexample of 10 to 24 steps |
+| `make model` | fifteen configurations, each passing with every enabled cover point reached: snoop 130,007 states in 13 s, retry 1,343,434 in 133 s, fault 1,024,261 in 84 s, two-window containment 632,457 in 51 s, phantom-owner read 500,527 in 51 s, read under resource shortage 177,958 in 19 s, faulted partial write 48,526 in 4 s, two reads across two clears 1,222,740 in 118 s, read with a faulted partial write 1,008,887 in 93 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 69 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 95 s, poisoned `READ_DATA` 312,966 in 28 s, pipeline model 42,352 in 3 s, at a load average of 11 to 17. These were run one or a few configurations at a time through the same script, not as one `make model` run, and four of them before poison was added to `READ_DATA`, which their configurations do not reach. The script that `make model-faulty` runs gave the five deliberate read-gate bugs of section 12.5 of the specification, each caught with a counterexample of 10 to 24 steps |
 | `make regress` | 450 runs of `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` (seeds 1001 to 1050, three reduced builds, 66.5 minutes on 3 workers) all passed, on the RTL before the sequence hold, the quiesce acknowledge change and the merge fixes. `test_fault_mix_dense` joined the regression afterwards, and its 150 runs on the same seeds and builds gave 148 passed and 2 failed on the ordering-engine assertion `a_merge_done_expected` (small seed 1029, small_no_relaxed seed 1007). Both came from a failed line's stale record index that blocked the `GRANT_DATA` of the record's next owner, and both pass on the fixed RTL, where they run in CI. On the RTL before the retry age hold the whole regression, 600 runs of the four tests on seeds 1001 to 1050 and the three reduced builds, passed, in two parts (seeds 1001 to 1010 on 5 workers, 1011 to 1050 on 6 workers, 28 minutes in all). It has not been run since the retry age hold was added |
-| `make pnr` | revision 146954c at the layout sizes, one attempt per unit: the fabric engine passes (17,233 cells, every net routed, no DRC violation, worst slack WC setup +422.4 ps, WC hold +31.3 ps, BC setup +857.2 ps, BC hold +29.5 ps, 113 minutes). Merge (4,527 cells), ordering (6,270) and control (4,964) are routed with no DRC violation and meet hold at both corners, but fail setup at WC (-49.1, -420.1 and -68.2 ps) and BC (-24.4, -192.4 and -33.2 ps) on their input-to-output paths alone. The front end was stopped in detailed routing, the buffers stopped with an error in clock-tree synthesis on hold repair at the macro inputs, and the snoop unit and read engine were not run. Details are in Physical Layout |
+| `make pnr` | at the layout sizes, with the port budgets of Physical Layout: the ordering (6,289 cells), merge (4,540), control (5,139) and fabric (17,470) units pass, with every net routed, no DRC violation and positive setup and hold slack at WC and BC (worst WC setup +71.9 ps, worst hold +14.5 ps). The read engine (+405.4 ps) and the buffers (+182.9 ps) were still in detailed routing when these figures were taken.  The front end and the snoop unit did not finish detailed routing (+80.2 and +18.2 ps WC setup after global routing), so `make pnr` has not passed for the whole block. Details are in Physical Layout |
 | `make gls` | netlist of the top at the layout sizes (86,540 cells, final RTL) in Icarus: all 17 control outputs known in every one of 205 sampled cycles from the fourth reset cycle on, when started from unknown state, and `test_incr_full_lines` (430 s) and `test_read_behind_strict_write` (889 s) pass through the home and reference models |
 | CI time | `.ci/run` on a fresh clone with an empty HOME took 45 minutes on this 8-core machine, with two unit layouts running beside it: lint and elaboration of the three builds, the 13 proof tasks (all PASS) beside the test builds, 205 test cases (all passed, in 6 minutes on 8 workers), coverage, and the mutants. The half-hour aim is missed, and no 2-core run has been timed |
 
@@ -159,90 +159,107 @@ The default build is several hundred thousand cells, far past one layout, so
 (`syn/pnr/config.mk`, with the unit's module as `AGL_UNIT`) and one SDC
 (`syn/pnr/constraints.sdc`). Every unit uses the same sizes: 8 write and read
 trackers, 16 line records, 16 B slots and an 8-entry AR queue, with merge and
-relaxed ordering built in. Every unit port has a maximum delay of half the
-2.604 ns cycle and a minimum delay of 130 ps, and a unit passes when every net
-is routed, the router reports no violation, and setup and hold slack are not
-negative at the WC and BC corners. Each die is sized for 40% cell utilization,
-and the pins are placed on M4 and M5 at up to one per track.
+relaxed ordering built in. A unit passes when every net is routed, the router
+reports no violation, and setup and hold slack are not negative at the WC and
+BC corners. Each die is sized for 40% utilization, except the buffers unit
+at 30% with 4 um channels around its macros, and the pins are placed on M4
+and M5 at up to one per track.
 
-The figures of this section were taken on revision 146954c. Later changes to
-the ordering engine, merge engine, front end, read engine, control unit and
-top are not laid out. At that revision every unit synthesizes to fewer than
-40,000 cells, and besides the cell count `make pnr-synth` gives the port
-bits of each unit and the endpoints reached by a path from an input port to an
-output port, as listed below.
+Every net between two units is given a point in the 2.604 ns cycle by which
+its driver must settle it. The driver sees the rest of the cycle as its output
+delay and each receiver sees the point as its input delay, so the two budgets
+of a net always add up to exactly one cycle. A net that is not listed settles
+at half the cycle, and a port of the top keeps the 40% external budget of the
+top-level constraints. Several nets pass through a unit without a register,
+and their points are spread along each such chain by the depth of logic on
+either side, which `make pnr-synth` reports for every unit as slack per
+input and output bus. The chains and their points are listed below, as
+fractions of the cycle.
 
-| Unit | Cells | Port bits in, out | Input-to-output endpoints | Outputs reached, from the worst input |
+| Chain | Nets and points |
+|---|---|
+| write acceptance | tracker and record availability 0.35, `line_ready` 0.38, `wbuf_ready` 0.35 (from `mwr_we` at 0.20), then the tracker and record pops and the data buffer write 0.70 |
+| order stamp | AWVALID and AWUSER at the top port 0.40, the stamp to the read engine, the ordering engine and the fabric engine 0.72 |
+| snoop decision | `retire` and the snoop query 0.22, the grant, fail and query-grant outputs of the snoop unit 0.58, the ordering engine's eligible and busy answers 0.72, the snoop unit's force and drop 0.81 |
+| DAT.O reservation | `dato_credit` 0.35, `dato_reserve` 0.62 |
+| buffer reads | every register-file read port 0.30, then DAT.O data 0.50 and the merge write 0.55 |
+| DAT.I | the fabric engine's DAT.I outputs and the snoop unit's `snp_valid` 0.25, the read buffer write 0.65, the `GRANT_DATA` tracker and live flag 0.60 |
+| control | `cfg_o` (with the quiesce request passed through from its top port) 0.52 |
+
+The hold budget of every port is 130 ps (5% of the cycle) after the clock.
+The buffers unit holds register-file macros and little else, and its own
+clock tree reaches them late, while the flops that face it in the other
+units hang off the same balanced tree, so its port budgets are taken from the
+clock at a macro rather than from the clock port.
+
+`make pnr-synth` gives, for each unit, the cell count, the port bits, the
+pairs of input and output buses joined without a register, and the worst
+setup slack before placement at the slow corner under the budgets above. The
+figures below are from the final RTL.
+
+| Unit | Cells | Port bits in, out | Through pairs | Worst slack before placement |
 |---|---|---|---|---|
-| merge (`agl_merge`) | 3,428 | 587, 601 | 64 | `mwr_be_o` from `wmask_rdata_i` |
-| ordering (`agl_wr_order`) | 6,383 | 807, 745 | 515 | `dato_o` from `wbuf_rdata_i`, `dato_reserve_o`, `snp_query_eligible_o` and `snp_query_busy_o` from `snp_query_trk_i` |
-| control (`agl_csr`) | 4,904 | 220, 43 | 1 | quiesce bit of `cfg_o` from `quiesce_req_i` |
-| fabric (`agl_fab_engine`) | 13,077 | 1,411, 1,412 | 0 | |
-| front end (`agl_axi_front`) | 18,337 | 708, 805 | 42 | `order_stamp_o` from `s_axi_awvalid_i`, `wbuf_waddr_o` from `trk_idx_i`, `wbuf_we_o`, `trk_pop_o` and `rec_pop_o` from `trk_avail_i` |
-| snoop (`agl_snoop_hazard`) | 19,585 | 306, 208 | 22 | `grant_o`, `grant_valid_o`, `fail_valid_o`, `snp_drop_o`, `snp_force_o` and `snp_query_grant_o` from `retire_i`, `gdata_trk_o` and `gdata_live_o` from `dati_tag_i`, `line_ready_o` from `snp_valid_i` |
-| read (`agl_rd_engine`) | 23,774 | 1,371, 1,327 | 516 | `rbuf_wdata_o`, `rbuf_waddr_o` and `rbuf_we_o` from `dati_i` |
-| buffers (`agl_line_buffer`) | 1,309 with 19 macros | 1,930, 1,217 | 1 | `wbuf_ready_o` from `mwr_we_i` |
+| merge (`agl_merge`) | 3,438 | 594, 601 | 1 | +403.3 ps |
+| control (`agl_csr`) | 5,053 | 219, 43 | 1 | +248.0 ps |
+| fabric (`agl_fab_engine`) | 13,002 | 1,426, 1,414 | 0 | +458.9 ps |
+| ordering (`agl_wr_order`) | 6,450 | 806, 745 | 11 | +157.4 ps |
+| front end (`agl_axi_front`) | 18,480 | 709, 805 | 15 | +247.3 ps |
+| read (`agl_rd_engine`) | 24,403 | 1,370, 1,329 | 4 | +511.8 ps |
+| snoop (`agl_snoop_hazard`) | 19,777 | 305, 208 | 21 | +181.1 ps |
+| buffers (`agl_line_buffer`) | 1,309 with 19 macros | 1,929, 1,217 | 1 | +293.9 ps |
 
-An input-to-output path has no time left, because its two port delays add up
-to the whole cycle, so each of these endpoints fails setup in the layout
-whatever the placement. Only the fabric engine has none. Registering these
-outputs in the RTL, or giving such paths a port budget of their own in the
-SDC, would remove the failures. Neither has been done.
+The layout results are listed below. Every figure comes from `make pnr`, its
+report check and the flow's logs, with two threads per run unless noted. The
+placement count includes tap cells and the final count does not. Slack is the
+worst over all endpoints, in picoseconds, and memory is the peak of one flow
+step. The attempt counts every run of the unit under the layout
+configuration, the first of which, for most units, used half-cycle budgets on
+every port.
 
-The layout results are listed below. Each unit was run once (attempt 1) on two
-threads, and every figure comes from `make pnr`, its report check and the
-flow's logs. The placement count includes tap cells and the final count does
-not. Slack is the worst over all endpoints, in picoseconds, with the failing
-endpoints in parentheses, and memory is the peak of one flow step.
+| Unit | Attempt | Die (um) | Cells placed, final | Unrouted nets, DRC | WC setup | WC hold | BC setup | BC hold | Flow time | Peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| ordering | 2 | 48.0 x 48.0 | 6,486, 6,289 | 0, 0 | +71.9 | +26.6 | +232.7 | +29.9 | 80 min | 2.8 GB | passes |
+| merge | 2 (one thread) | 40.3 x 40.3 | 4,749, 4,540 | 0, 0 | +223.1 | +22.1 | +382.9 | +40.5 | 75 min | 1.9 GB | passes |
+| control | 2 (one thread) | 42.4 x 42.4 | 5,287, 5,139 | 0, 0 | +187.8 | +14.5 | +256.4 | +34.2 | 85 min | 2.0 GB | passes |
+| fabric | 2 | 71.3 x 71.3 | 15,840, 17,470 | 0, 0 | +199.8 | +28.0 | +425.6 | +32.8 | 128 min | 6.2 GB | passes |
+| read | 1 | 94.6 x 94.6 | 25,113, none | not checked | +405.4 after global routing | | | | still in detailed routing (third router pass, 337 violations left after the second) | 6.0 GB | not finished |
+| front end | 2 | 82.8 x 82.8 | 20,392, none | not checked | +80.2 after global routing | | | | 55 min in detailed routing when stopped | 5.9 GB | stopped in detailed routing |
+| snoop | 1 | 81.3 x 81.3 | 19,836, none | not checked | +18.2 after global routing | | | | about 50 min in detailed routing when stopped | 5.9 GB | stopped in detailed routing |
+| buffers | 4 | 136.8 x 136.8 | 20,715 with tap cells, none | not checked | +182.9 after global routing | | | | still in detailed routing (second router pass) | 0.8 GB | not finished |
 
-| Unit | Die (um) | Cells placed, final | Unrouted nets, DRC | WC setup | WC hold | BC setup | BC hold | Flow time | Peak memory | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| merge | 40.8 x 40.8 | 4,772, 4,527 | 0, 0 | -49.1 (64) | +23.0 | -24.4 (64) | +42.3 | 57 min | 2.1 GB | fails setup |
-| ordering | 47.8 x 47.8 | 6,576, 6,270 | 0, 0 | -420.1 (515) | +30.2 | -192.4 (515) | +31.4 | 61 min | 2.7 GB | fails setup |
-| control | 42.3 x 42.3 | 5,244, 4,964 | 0, 0 | -68.2 (1) | +13.0 | -33.2 (1) | +28.4 | 36 min | 2.3 GB | fails setup |
-| fabric | 71.1 x 71.1 | 16,116, 17,233 | 0, 0 | +422.4 | +31.3 | +857.2 | +29.5 | 113 min | 5.3 GB | passes |
-| front end | 82.6 x 82.6 | 20,746, none | not checked | none | none | none | none | 63 min when stopped | 5.5 GB | stopped in detailed routing |
-| buffers | 118.8 x 118.8 | 6,996, none | not checked | none | none | none | none | 12 min | 0.6 GB | flow error in clock-tree synthesis |
+The units were laid out from revision 5b226f7, whose RTL differs from the
+final RTL only in the fabric engine, which gained the retry age hold, and in
+two assertions of the B-slot ring that synthesis leaves out. The fabric
+engine was laid out from revision 9cd50cb, which has its final RTL, and the
+buffers from the revision that set their floorplan.
 
-The failing endpoints of the merge, ordering and control runs are exactly as
-many as their input-to-output endpoints. Their worst paths are
-`wmask_rdata_i` to `mwr_be_o` (an inverter between two port buffers),
-`snp_query_trk_i` to `dato_reserve_o` (eleven gates) and `quiesce_req_i` to
-`cfg_o`. Every other endpoint meets setup and hold at both corners.
+The ordering, merge and control units, which failed setup on their
+input-to-output paths under half-cycle budgets, pass with the budgets above.
+The front end and the snoop unit did not finish. Five detailed routes of
+about 6 GB each and a synthesis filled the 24 GiB of the machine, and the
+kernel stopped the front end's router in its first pass. The snoop unit's
+router was then stopped by hand in its second pass, with 6,368 violations
+left after the first, to let the others finish. Both stood at positive setup
+slack after global routing, the snoop unit by only 18.2 ps on
+`snp_query_valid_o`, whose compare of the queried tracker ends at the 0.22
+point. Neither result shows whether these two units route clean or meet
+timing after detailed routing, so `make pnr` has not passed for them.
 
-The fabric engine, the one unit with no input-to-output path, passes. Its
-worst setup path runs from the snoop FIFO read pointer to `snp_o`. In detailed
-routing one M5 spacing violation between the `clk_i` pin and the
-`fab_reqw_o[50]` pin beside it on the bottom edge stayed through 23 router
-passes (about 17 minutes) before the router cleared it.
+The buffers unit needed four runs to get past global routing. The first,
+in the previous work, ended in clock-tree synthesis, where hold repair at the
+macro data pins reached the flow's buffer limit. With its port delays
+measured from the clock at a macro, 125 to 290 hold buffers are enough. Its
+global route then overflowed beside the macros at 40% utilization (104
+gcell overflows) and at 30% (178), and with 30% and 4 um channels around the
+macros it completes. The read engine and the buffers were still in detailed
+routing when this work ended, so neither result is known.
 
-The front end was stopped in its first detailed-routing pass when time ran
-out. After global routing, with no overflow, the flow reported -597.7 ps WC
-setup slack on its input-to-output paths (worst `order_stamp_o`). The buffers
-run ended with an error in clock-tree synthesis. Hold repair found 1,859
-endpoints with hold violations, the worst -187.9 ps at the write-data pins of
-the register-file macros, and stopped at the flow's limit on inserted buffers
-after 1,402 of them. Its input-to-output path (`mwr_we_i` to `wbuf_ready_o`)
-stood at -66.2 ps WC setup at that point. The snoop unit and read engine have
-not been laid out, for lack of time, and their input-to-output paths fail
-setup whatever the layout. The earlier figure for the control unit (+533 ps
-WC setup) is not reproduced at this revision.
-
-A small unit takes 36 to 61 minutes and the fabric engine took 113. In the
-merge run (57 minutes), detailed routing took 46 minutes, global routing 6
-minutes and every other step less than a minute. Each routing step starts with
-pin access, which took 5 and 7.5 minutes, and the router then needed four
-passes over 21 mm of wire. In the fabric run, pin access took 11 and 7.5
-minutes and the first four router passes 62 minutes over 94 mm of wire. Both
-costs follow the instance count and the wire length rather than the port
-count. The pins fill at most half of the edge slots (1,188 of 3,280 for the
-merge engine, 2,823 of 5,808 for the fabric engine), and repair_timing took at
-most four minutes in any step. Pin access cost 0.05 to 0.09 CPU seconds per
-instance in every run on this machine, the flow's own `gcd` example included.
-The machine was shared with other jobs at a load of 6 to 25 on 8 cores, and
-the router had 0.64 of a core on average in the merge run against 1.55 in the
-ordering run and 1.66 in the fabric run. No setting of the flow was changed
-for run time.
+A unit of about 20,000 cells needs about 6 GB in detailed routing, so the
+machine holds three such runs at a time beside the test builds, and each
+takes one to two hours on two threads at a load of 10 to 17. Each unit is
+laid out alone, so the paths between units are covered only by the budgets,
+and the register-file macro has one timing model, which is used at both
+corners.
 
 ## Known issues
 
@@ -256,7 +273,7 @@ listed in the runners' known-issue lists.
 | retry ages | AW acceptance is held while a retried request waits and 16,384 AWs have been accepted since its own AW (section 3.5 of the specification), which `test_retry_waits_across_age_wrap` checks. The hold bounds only requests that have been retried. A request that waits 32,768 or more AWs before its first `RETRY` (behind a slow grant or `COMP`, in a same-line chain or in the AR queue while relaxed traffic flows) can still be reissued out of age order. The assertion `a_retry_age_span` flags this in simulation. Every retried request is still reissued on its own credit grant. |
 | CI time | `.ci/run` took 45 minutes on this 8-core machine while two unit layouts ran beside it, over the half-hour aim. A 2-core machine has not been timed, and it may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
-| layout | `make pnr` passes only for the fabric engine at revision 146954c. Every other unit has paths from an input port to an output port, and these fail setup under the half-cycle port budgets (merge -49.1 ps, ordering -420.1 ps and control -68.2 ps at WC, each otherwise clean, and the front end -597.7 ps after global routing). The buffers run stopped in clock-tree synthesis, where hold repair at the register-file macro data pins (worst -187.9 ps) reached the flow's buffer limit, so whether the buffers route is still unknown. The front end was stopped in detailed routing, and the snoop unit and read engine have not been laid out. Each unit is laid out alone, so paths between units and the top are not laid out, and the register-file macro has one timing model, which is used at both corners. |
+| layout | `make pnr` has not passed for the front end and the snoop unit. The front end's router was stopped by the kernel for lack of memory in its first pass and the snoop unit's was stopped by hand in its second, both after global routing at positive setup slack (+80.2 and +18.2 ps WC). The read engine and the buffers were still in detailed routing when the work ended (+405.4 and +182.9 ps WC setup after global routing). Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | one live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the reorder buffer delivery bound only at two trackers. A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | a merge done that arrives after a drop is outside the ordering proof's environment (the merge engine excludes it, and simulation checks it). The ordering proof and unit bench query only trackers that hold or receive a grant, while the snoop unit also queries a tracker whose record was still requesting at the lookup (force and drop stay low and the answer is `RELEASED`), which is reasoned, not proved. |
