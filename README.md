@@ -148,9 +148,9 @@ Other results are listed below.
 | `make mutants` | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value that is overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test |
 | `make model` | fifteen configurations, each passing with every enabled cover point reached: snoop 130,007 states in 13 s, retry 1,343,434 in 133 s, fault 1,024,261 in 84 s, two-window containment 632,457 in 51 s, phantom-owner read 500,527 in 51 s, read under resource shortage 177,958 in 19 s, faulted partial write 48,526 in 4 s, two reads across two clears 1,222,740 in 118 s, read with a faulted partial write 1,008,887 in 93 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 69 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 95 s, poisoned `READ_DATA` 312,966 in 28 s, pipeline model 42,352 in 3 s, at a load average of 11 to 17. These were run one or a few configurations at a time through the same script, not as one `make model` run, and four of them before poison was added to `READ_DATA`, which their configurations do not reach. The script that `make model-faulty` runs gave the five deliberate read-gate bugs of section 12.5 of the specification, each caught with a counterexample of 10 to 24 steps |
 | `make regress` | 450 runs of `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` (seeds 1001 to 1050, three reduced builds, 66.5 minutes on 3 workers) all passed, on the RTL before the sequence hold, the quiesce acknowledge change and the merge fixes. `test_fault_mix_dense` joined the regression afterwards, and its 150 runs on the same seeds and builds gave 148 passed and 2 failed on the ordering-engine assertion `a_merge_done_expected` (small seed 1029, small_no_relaxed seed 1007). Both came from a failed line's stale record index that blocked the `GRANT_DATA` of the record's next owner, and both pass on the fixed RTL, where they run in CI. On the RTL before the retry age hold the whole regression, 600 runs of the four tests on seeds 1001 to 1050 and the three reduced builds, passed, in two parts (seeds 1001 to 1010 on 5 workers, 1011 to 1050 on 6 workers, 28 minutes in all). It has not been run since the retry age hold was added |
-| `make pnr` | at the layout sizes, with the port budgets of Physical Layout: the ordering (6,289 cells), merge (4,540), control (5,139) and fabric (17,470) units pass, with every net routed, no DRC violation and positive setup and hold slack at WC and BC (worst WC setup +71.9 ps, worst hold +14.5 ps). The read engine (+405.4 ps) and the buffers (+182.9 ps) were still in detailed routing when these figures were taken.  The front end and the snoop unit did not finish detailed routing (+80.2 and +18.2 ps WC setup after global routing), so `make pnr` has not passed for the whole block. Details are in Physical Layout |
+| `make pnr` | at the layout sizes, with the port budgets of Physical Layout: the ordering (6,289 cells), merge (4,540), control (5,139) and fabric (17,470) units pass, with every net routed, no DRC violation and positive setup and hold slack at WC and BC (worst WC setup +71.9 ps, worst hold +14.5 ps). The read engine (+405.4 ps) and the buffers (+182.9 ps) were still in detailed routing when these figures were taken. The front end and the snoop unit did not finish detailed routing (+80.2 and +18.2 ps WC setup after global routing), so `make pnr` has not passed for the whole block. Details are in Physical Layout |
 | `make gls` | netlist of the top at the layout sizes (86,540 cells, final RTL) in Icarus: all 17 control outputs known in every one of 205 sampled cycles from the fourth reset cycle on, when started from unknown state, and `test_incr_full_lines` (430 s) and `test_read_behind_strict_write` (889 s) pass through the home and reference models |
-| CI time | `.ci/run` on a fresh clone with an empty HOME took 45 minutes on this 8-core machine, with two unit layouts running beside it: lint and elaboration of the three builds, the 13 proof tasks (all PASS) beside the test builds, 205 test cases (all passed, in 6 minutes on 8 workers), coverage, and the mutants. The half-hour aim is missed, and no 2-core run has been timed |
+| CI time | `.ci/run` on a fresh clone of the RTL-final revision bdbac70 with an empty HOME, JOBS=3 and three unit layouts beside it: lint and elaboration of the three builds clean, the 13 proof tasks PASS, 210 of 212 test cases passed in 7.3 minutes on 3 workers, and the two failures (new tests written against the home model before its refactor) pass after the fix, in the same clone. The coverage report over its 171 runs passes. Of the mutants, M03 survives as before (waived) and the other 29 are killed. The run took 84 minutes at this load, so its time says nothing about the half-hour aim, and `.ci/run` was not repeated on the final commit |
 
 ## Physical Layout
 
@@ -271,7 +271,7 @@ listed in the runners' known-issue lists.
 |---|---|
 | merge window not reachable at the ports | a snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the ordering engine's unit tests and proof, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof does not model. |
 | retry ages | AW acceptance is held while a retried request waits and 16,384 AWs have been accepted since its own AW (section 3.5 of the specification), which `test_retry_waits_across_age_wrap` checks. The hold bounds only requests that have been retried. A request that waits 32,768 or more AWs before its first `RETRY` (behind a slow grant or `COMP`, in a same-line chain or in the AR queue while relaxed traffic flows) can still be reissued out of age order. The assertion `a_retry_age_span` flags this in simulation. Every retried request is still reissued on its own credit grant. |
-| CI time | `.ci/run` took 45 minutes on this 8-core machine while two unit layouts ran beside it, over the half-hour aim. A 2-core machine has not been timed, and it may come near the two-hour limit. |
+| CI time | `.ci/run` took 45 minutes on this 8-core machine while two unit layouts ran beside it, over the half-hour aim, and the last check run, with three jobs beside three layouts, took over 80 minutes. A 2-core machine has not been timed, and it may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | layout | `make pnr` has not passed for the front end and the snoop unit. The front end's router was stopped by the kernel for lack of memory in its first pass and the snoop unit's was stopped by hand in its second, both after global routing at positive setup slack (+80.2 and +18.2 ps WC). The read engine and the buffers were still in detailed routing when the work ended (+405.4 and +182.9 ps WC setup after global routing). Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
