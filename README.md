@@ -271,7 +271,7 @@ listed in the runners' known-issue lists.
 |---|---|
 | merge window not reachable at the ports | a snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the ordering engine's unit tests and proof, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof does not model. |
 | retry ages | AW acceptance is held while a retried request waits and 16,384 AWs have been accepted since its own AW (section 3.5 of the specification), which `test_retry_waits_across_age_wrap` checks. The hold bounds only requests that have been retried. A request that waits 32,768 or more AWs before its first `RETRY` (behind a slow grant or `COMP`, in a same-line chain or in the AR queue while relaxed traffic flows) can still be reissued out of age order. The assertion `a_retry_age_span` flags this in simulation. Every retried request is still reissued on its own credit grant. |
-| CI time | `.ci/run` took 45 minutes on this 8-core machine while two unit layouts ran beside it, over the half-hour aim, and the last check run, with three jobs beside three layouts, took over 80 minutes. A 2-core machine has not been timed, and it may come near the two-hour limit. |
+| CI time | `.ci/run` took 45 minutes on this 8-core machine while two unit layouts ran beside it, over the half-hour aim, and the last check run, with three jobs beside three layouts, took 84 minutes. A 2-core machine has not been timed, and it may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | layout | `make pnr` has not passed for the front end and the snoop unit. The front end's router was stopped by the kernel for lack of memory in its first pass and the snoop unit's was stopped by hand in its second, both after global routing at positive setup slack (+80.2 and +18.2 ps WC). The read engine and the buffers were still in detailed routing when the work ended (+405.4 and +182.9 ps WC setup after global routing). Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
