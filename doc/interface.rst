@@ -129,7 +129,7 @@ Port                  Dir Width Description
 ``s_axi_awregion_i``  in  4     accepted and ignored
 ``s_axi_awuser_i``    in  1     1 marks a relaxed write, ignored when ``RELAXED_EN`` is 0
 ``s_axi_awvalid_i``   in  1     valid
-``s_axi_awready_o``   out 1     ready, low while no B slot is free, the AW input stage is full, AW is blocked by quiesce or the sequence hold or retry hold applies
+``s_axi_awready_o``   out 1     ready, low while no B slot is free, the AW input stage is full, AW is blocked by quiesce, or the sequence hold or age hold applies
 ===================== === ===== =========================================================
 
 The write data and write response channels are listed below. W beats carry no
@@ -447,15 +447,8 @@ peer.
    one reissue, marked as credited. The bridge reissues its oldest retried
    request by AXI acceptance order, reads and writes together. A
    ``CRD_GRANT`` that finds nothing to reissue goes back as ``CRD_RETURN``.
-   Acceptance order is compared as a count of AWs modulo 2^16, so AWREADY is
-   held low while a retried request waits for its reissue and 2^14 (16,384) AWs
-   have been accepted after its own AW, or for a read after the youngest AW
-   accepted before or with its AR (after reset if there is none). The hold
-   applies to AWs of both classes from the ninth cycle after the ``RETRY``
-   arrives. The request stops holding AWREADY within 10 cycles of the
-   ``CRD_GRANT`` that reissues it, when no other ``RETRY`` arrives meanwhile.
-   The home must send that ``CRD_GRANT`` in finite time (section 3.6), so the
-   hold always ends.
+   Acceptance order is compared as the age of section 3.7, which the age
+   hold keeps exact.
 7. ``READ`` returns the line as it is at the home, after snooping any owner,
    this bridge included. The bridge keeps no copy, so a read never makes it an
    owner.
@@ -502,6 +495,56 @@ below, and so must a home that the bridge is integrated with.
    first, this bridge included.
 #. Be reset together with the bridge, and follow the credit start-up of
    section 3.2.
+
+3.7 Age hold
+------------
+
+Every request carries the age of its AXI transaction, and rule 6 reissues
+retried requests by age. The age is the count of AWs accepted since reset,
+modulo 2^16. A write takes the count after its own AW, so the first AW after
+reset has age 1. A read takes the count at its AR handshake, so an AW
+accepted in the same cycle counts as older, and a read accepted before any AW
+has age 0. Two ages compared modulo 2^16 give the true order only while they
+lie less than 2^15 apart, so AW acceptance is held before a pending age can
+fall that far behind the count.
+
+The count is divided into quarters of 2^14 AWs, numbered by its two top
+bits. A request is pending while its age can still be compared, over the
+spans listed below.
+
+============ ============================ =====================================================================================================
+Request      Pending from                 Pending until
+============ ============================ =====================================================================================================
+write line   the handshake of its AW      its line record ends (section 4.2), including an orphan that ends at its late response (section 8.2)
+read         the handshake of its AR      every line of the read has given its last R beat and, for a line whose request timed out, the late
+                                          response has arrived
+============ ============================ =====================================================================================================
+
+AWREADY is low in cycle n+1 when the count after cycle n is 2^14 k - 1 for
+some k, so that the next AW would open a new quarter, and a request whose age
+lies in the quarter before the current one is pending. The hold comes on top
+of the other conditions that hold AWREADY low and applies to AWs of both
+classes. A request stops holding AWREADY from the 12th cycle after the port
+event that ends it. That event is the ``COMP``, ``ERROR``, ``RETRY`` or late
+response arriving, the ``CANCEL`` or ``SNP_RSP`` leaving, or the R beat being
+taken. A write line that retires without fabric traffic ends once its last
+beat has been accepted and the previous line to the same address has ended.
+
+For example, with one read of age 5 pending, the AWs of ages 6 to 32,767 are
+accepted, and the AW that would take age 32,768 is held until the read has
+ended. Every pending age therefore lies in the current quarter or the one
+before it, less than 2^15 behind the count, and so does every age that the
+reissue order compares, whatever the waits and whatever the TIMEOUT and
+RETRY_LIMIT registers hold. The count needs at least 16,384 cycles to pass a
+quarter, so traffic whose requests end within a few thousand cycles never
+meets the hold.
+
+The hold cannot deadlock the bridge. It waits only for requests accepted
+before the current quarter. A write line ends through messages that the home
+must send in finite time (section 3.6), and its commit waits only for older
+writes. A read ends once its R beats have been taken, so a master must not
+make RREADY wait for the acceptance or the B of an AW issued after the read,
+as in section 5.1.
 
 4. Write Operation
 ==================
@@ -783,7 +826,7 @@ R across IDs                                      order free, beats may interlea
 two bridges writing one line                      home order, each bridge's commits visible in its DAT.O order
 window opening and clear in one cycle             the clear finds no open window and changes nothing, and the window stays open
 AW while a read waits behind 2^14 strict AWs      AW held until the read leaves the AR queue (section 5.1)
-AW while a retried request waits behind 2^14 AWs  AW held until the request is reissued (section 3.5, rule 6)
+AW opening a quarter, older request pending      AW held until every request of the quarter before the current one has ended (section 3.7)
 ================================================= ===============================================================================
 
 8. Errors and Containment
