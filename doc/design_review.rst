@@ -31,8 +31,8 @@ No. Failing case                                                                
 10  A timed-out record keeps its links, and a late ``ERROR`` or ``COMP`` changes a B slot that a new transaction has taken.                                                                                                        medium   A timed-out record becomes an orphan without tracker or B-slot links. A timed-out read tracker stays allocated until its late response.                           message model msg_fault (timeout with late responses), test_late_response_after_timeout
 11  Single-line reads behind single-line strict writes wait about 90 cycles each, and a 32-entry AR queue caps the mix at 0.96 lines per cycle.                                                                                    high     The AR queue holds 128 entries in a RAM.                                                                                                                          test_mix_throughput_single (make test)
 12  One-line AWs hold a B slot for about 180 cycles, and 128 slots leave no margin at 0.6 AWs per cycle.                                                                                                                           medium   256 B slots.                                                                                                                                                      test_mix_throughput_single and test_mix_throughput_single_long_comp (150-cycle ``COMP``, make test)
-13  Continuing one ID in the R generator through the round robin and list tables takes about 3.6 ns of a 2.6 ns cycle.                                                                                                             high     The current list's head and next two lines are registered and fetched one step ahead. Only an ID switch may cost a cycle.                                         test_read_throughput (make test); make synth not yet complete
-14  The commit selection through two serial 128-wide age-matrix reductions takes about 2.4 ns of 2.6 ns.                                                                                                                           medium   The oldest and second-oldest uncommitted trackers are registered, and the selection uses them.                                                                    test_write_throughput (make test); make synth not yet complete
+13  Continuing one ID in the R generator through the round robin and list tables takes about 3.6 ns of a 2.6 ns cycle.                                                                                                             high     The current list's head and next two lines are registered and fetched one step ahead. Only an ID switch may cost a cycle.                                         test_read_throughput (make test), make synth (read unit +1,112 ps setup slack at the slow corner before placement)
+14  The commit selection through two serial 128-wide age-matrix reductions takes about 2.4 ns of 2.6 ns.                                                                                                                           medium   The oldest and second-oldest uncommitted trackers are registered, and the selection uses them.                                                                    test_write_throughput (make test), make synth (ordering unit +823 ps setup slack at the slow corner before placement)
 15  The two 8 KiB SRAM macros named in the requirements are single-port and half a line wide, which gives one line access per cycle where two per buffer are needed.                                                               decision Each 8 KiB buffer is built from eight 1R1W register-file macros, which keeps the capacity and gives a line-wide write port and read port.                         test_write_throughput, test_read_throughput (make test)
 === ============================================================================================================================================================================================================================== ======== ================================================================================================================================================================= ================================================================================================================================
 
@@ -42,15 +42,15 @@ No. Failing case                                                                
 The fixed architecture was reviewed again for cases where requests meet on
 the same state. The cases and their fixes are listed below.
 
-=== ======================================================================================================================================================= ======== ========================================================================================================================================================== ================================================================================================================================================================
+=== ======================================================================================================================================================= ======== ========================================================================================================================================================== ==========================================================================================================================================================================================
 No. Failing case                                                                                                                                            Severity Fix                                                                                                                                                        Covered by
-=== ======================================================================================================================================================= ======== ========================================================================================================================================================== ================================================================================================================================================================
+=== ======================================================================================================================================================= ======== ========================================================================================================================================================== ==========================================================================================================================================================================================
 16  A relaxed data write fails and a strict flag write behind it commits OKAY, because only strict failures opened containment.                             high     Every failed line opens containment. A failed relaxed line retires only as the head and opens the window at the committed strict sequence plus one.        message model msg_fault (second write of bridge 0 relaxed), test_relaxed_fail_then_strict_flag
-17  The home granted a line without invalidating a core's shared copy. The core then reads the new flag from the home and the stale data from its own copy. high     Before any grant the home invalidates every other copy. The ``COMMIT`` messages of one bridge become visible in DAT.O order.                               message model msg_snoop (no stale shared copy, strict order at the home), home model check (not visible at the bridge ports), test_two_commits_queued_on_dato
+17  The home granted a line without invalidating a core's shared copy. The core then reads the new flag from the home and the stale data from its own copy. high     Before any grant the home invalidates every other copy. The ``COMMIT`` messages of one bridge become visible in DAT.O order.                               message model msg_snoop (no stale shared copy, strict order at the home), test_two_commits_queued_on_dato, no top-level test of the invalidation, which is not visible at the bridge ports
 18  One side leaves reset earlier and returns its initial credits while the other side is still in reset. The credits are lost and the lane never sends.    high     Initial credits are returned only after the peer's ``fab_link_active`` is seen.                                                                            test_reset_skew_home_late, test_reset_skew_link_late, test_reset_skew_home_first
 19  A retried write is failed by containment, and its record waits for a credit grant that it will never use, so it never ends.                             high     A failed line with no grant and no request outstanding ends after its predecessor. A retried failed line spends its reissue and cancels the grant.         message model msg_retry (deadlock with containment), test_contained_retry_ends_record
 20  After the containment clear, every read fails until a new strict write arrives, because its stamp equals the last number of the window.                 medium   Each AR records a 1-bit epoch at acceptance, and the closed window fails only reads of the epoch before the clear.                                         message model msg_fault (read after clear), test_read_after_contain_clear
-=== ======================================================================================================================================================= ======== ========================================================================================================================================================== ================================================================================================================================================================
+=== ======================================================================================================================================================= ======== ========================================================================================================================================================== ==========================================================================================================================================================================================
 
 3. Architecture Changes
 =======================
@@ -63,14 +63,14 @@ at 128 entries, run on the revision before and after the change.
 === ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== =========================================================================================================================================================================================================================================================================================================
 No. Case                                                                                                                                                                                                                                                                                                                             Severity Fix or decision                                                                                                                                                                                                                                                                                                                                                       Covered by
 === ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== =========================================================================================================================================================================================================================================================================================================
-21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells.                                                                                                                decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells.                                                                                           make formal, dv/unit order tests, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (reduced sizes), test_write_throughput (make test), make age-area
+21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells.                                                                                                                decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells.                                                                                           make formal, unit tests of the ordering engine, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (full and reduced sizes), test_write_throughput (make test), make age-area
 22  A read stamped in a failed window still waits at the gate when the window is cleared and a second window opens, and it is answered OKAY. A read that waits across two clears finds its 1-bit epoch equal again and is answered OKAY. Either read returns data older than a strict write accepted before it that never committed. high     Every window that was open at a read's acceptance or opened later is counted. The gate keeps the first numbers of the windows of the current and the previous read epoch, which also cover every later window because first numbers never decrease. A clear that finds reads of the previous epoch still waiting holds AR acceptance until they have passed the gate. test_read_waits_across_two_windows, test_read_waits_across_two_clears, message model msg_fault and msg_tworead
 23  The head's ``GRANT`` and a younger line's ``GRANT_DATA`` arrive in one cycle, and another ``GRANT_DATA`` follows in the next. ``GRANT_DATA`` holds the one grant port into the ordering engine, so a snoop that arrived with the head's ``GRANT`` is decided while that grant still waits, and is answered ``CANCELLED``.        high     A grant still waiting when the snoop decision meets its record travels with the snoop query, and the ordering engine counts it as granted. The head is forced to commit and answers ``RELEASED``. Only the record's own ``GRANT_DATA`` still takes the grant port. A line still merging counts as granted too, and its forced commit waits for the merge.             test_head_grant_pair_snoop, unit tests head_grant_pair_snoop and merging_forced, order proof of ``make formal`` (a forced line retires forced and never commits before its merge done), assertions a_head_snoop_not_cancelled (merge window included), a_relaxed_snoop_not_cancelled and a_forced_commits
 24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                                      medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                                                                                                                             bounded answer proof of ``make formal``, assertion a_done_sent
-25  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires.                                                                        medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts.                                                                                                               test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth-reduced
-26  A read is ordered but cannot leave the AR queue (read trackers full, RREADY low) while more than 32,768 strict AWs are accepted and committed. Compared modulo 2^16, the committed sequence then looks older than the stamp, the read is judged unordered again, a later window can fail it, and a_gate_ordered fires.           high     AWREADY is held while the accepted strict sequence is 2^14 or more ahead of the stamp of the oldest read in the AR queue (section 5.1 of the interface specification). The read engine flags the sequence one strict AW short of the hold, so the AW that reaches the limit still sets the next AWREADY. A held AW waits only for reads behind accepted strict AWs.   test_read_waits_across_sequence_wrap (fails, known issue), assertions a_stamp_distance, a_commit_stamp_distance and a_aw_seq_hold
-27  A containment window stays open while more than 32,768 strict AWs are accepted and fail. A later strict line then compares below the window's first number and commits OKAY while the window is open, and a read stamped above that number is answered from the fabric.                                                          high     The same hold also counts an open window's first number minus one, so at most 2^14 strict AWs enter a window before it is cleared. A closed window's numbers stay within 2^14+1 of the stamps they meet, because the window was bounded while it was open.                                                                                                            assertion a_window_distance, no directed test yet
-28  A write is retried, and its credit grant comes only after more than 32,768 AWs, most of them relaxed, have been accepted. A request retried meanwhile then compares modulo 2^16 as older than the write, and the bridge reissues it first, against rule 6 of the fabric protocol.                                                medium   AWREADY is held while a retried request waits and 2^14 AWs have been accepted after its own AW (section 3.5 of the interface specification, rule 6). The fabric engine measures the accepted AW count against the oldest age in its reissue tree. A request that waits as long without a retry, behind a slow grant or completion, is not bounded.                    test_retry_waits_across_age_wrap, assertion a_retry_age_span
+25  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires.                                                                        medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts.                                                                                                               test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth and make synth-reduced
+26  A read is ordered but cannot leave the AR queue (read trackers full, RREADY low) while more than 32,768 strict AWs are accepted and committed. Compared modulo 2^16, the committed sequence then looks older than the stamp, the read is judged unordered again, a later window can fail it, and a_gate_ordered fires.           high     AWREADY is held while the accepted strict sequence is 2^14 or more ahead of the stamp of the oldest read in the AR queue (section 5.1 of the interface specification). The read engine flags the sequence one strict AW short of the hold, so the AW that reaches the limit still sets the next AWREADY. A held AW waits only for reads behind accepted strict AWs.   test_read_waits_across_sequence_wrap, assertions a_stamp_distance, a_commit_stamp_distance and a_aw_seq_hold
+27  A containment window stays open while more than 32,768 strict AWs are accepted and fail. A later strict line then compares below the window's first number and commits OKAY while the window is open, and a read stamped above that number is answered from the fabric.                                                          high     The same hold also counts an open window's first number minus one, so at most 2^14 strict AWs enter a window before it is cleared. A closed window's numbers stay within 2^14+1 of the stamps they meet, because the window was bounded while it was open.                                                                                                            test_long_open_window, assertion a_window_distance
+28  A write is retried, and its credit grant comes only after more than 32,768 AWs, most of them relaxed, have been accepted. A request retried meanwhile then compares modulo 2^16 as older than the write, and the bridge reissues it first, against rule 6 of the fabric protocol.                                                medium   AWREADY is held where the next AW would open a new quarter of the AW count (2^14 AWs) while a request whose age lies in the quarter before is pending (section 3.7 of the interface specification). Every age that rule 6 compares then lies less than 2^15 behind the count. Requests that wait without a retry, behind a slow grant or completion, are bounded too. test_retry_waits_across_age_wrap, test_age_hold_read_in_queue, test_age_hold_unanswered_request, test_age_hold_chain_second_line, assertion a_retry_age_span
 === ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== =========================================================================================================================================================================================================================================================================================================
 
 4. Review of the Changes
@@ -87,7 +87,7 @@ later and have not had this review.
 No. Failing case                                                                                                                                                                                                                                                  Severity Fix or outcome                                                                                                                                                                               Covered by
 === ============================================================================================================================================================================================================================================================= ======== ============================================================================================================================================================================================ =================================================================================
 R1  Reads wait at the gate with RREADY low while windows open and clear four times, and a clear during an AR hold does not lengthen it. A read accepted before the second clear could then need a window older than the two the gate keeps, and be answered OKAY. high     The read epoch advances once per AR hold, and the gate keeps the windows of the current and the previous epoch, so waiting reads come from at most two epochs. The case was run, not proved. test_read_held_across_three_clears
-R2  A read is ordered but stays in the AR queue (RREADY low, read trackers full) while more than 32,768 strict writes commit. The committed sequence then compares as older than the read stamp, the read looks unordered again, and a later window can fail it.  high     Fixed by row 26, which holds every AW while the accepted strict sequence is 2^14 or more ahead of the oldest stamp in the AR queue.                                                          test_read_waits_across_sequence_wrap (fails, known issue)
+R2  A read is ordered but stays in the AR queue (RREADY low, read trackers full) while more than 32,768 strict writes commit. The committed sequence then compares as older than the read stamp, the read looks unordered again, and a later window can fail it.  high     Fixed by row 26, which holds every AW while the accepted strict sequence is 2^14 or more ahead of the oldest stamp in the AR queue.                                                          test_read_waits_across_sequence_wrap, assertions a_stamp_distance and a_commit_stamp_distance
 R3  A failure while a window is open, or a line of a closed window that fails after the clear, was not specified. Reopening a window there would undo the clear.                                                                                                  medium   Section 8.3 states that neither opens a window. The bridge already behaved so.                                                                                                               test_failure_while_window_open, test_error_after_clear, message model msg_contain
 R4  A window opening and a clear in one cycle had no stated outcome.                                                                                                                                                                                              medium   Section 8.3 and section 7 state that the clear sees the window as it was at the start of the cycle, so the new window stays open.                                                            test_window_opens_with_clear (sweep, hits cover point c_open_meets_clear once), assertion a_open_survives_clear
 R5  quiesce_req_i rises while AWVALID is high. The registered AWREADY can still accept an AW in the next cycle, and the acknowledge does not name the input stages.                                                                                               medium   Section 9.1 of the interface specification now gives the edge R at which the request is first sampled as the last AW and AR acceptance edge for both sources, the release edge D, and what   test_quiesce_request_meets_valid, test_quiesce_ack_waits_for_inputs, assertions a_quiesce_last_accept and a_quiesce_ack_drained, test_quiesce_by_pin, test_quiesce_by_register, test_quiesce_with_aw_waiting
