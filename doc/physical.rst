@@ -1,0 +1,191 @@
+.. ============================================================================
+.. physical.rst : unit-by-unit layout of the bridge on ASAP7
+.. ============================================================================
+
+=================================
+Angelica-IOCB I/O-Coherent Bridge
+=================================
+
+Physical Layout
+===============
+
+1. Design
+=========
+
+The default build holds several hundred thousand cells, far more than one
+layout can take, so ``make pnr`` lays out each unit alone. Every unit is built
+from one flow configuration (``syn/pnr/config.mk``, with the unit's module
+given as ``AGL_UNIT``) and one SDC (``syn/pnr/constraints.sdc``), and
+``PNR_UNITS`` picks the units of a run. ``make pnr-synth`` runs the synthesis
+step alone.
+
+A unit passes when every net is routed, the router reports no DRC violation,
+and neither setup nor hold slack is negative at the WC and BC corners with the
+2.604 ns clock. Each die is sized for 40% utilization, except the buffers unit,
+which is sized for 30% with 4 um channels around its register-file macros.
+Pins are placed on M4 and M5 at up to one per track.
+
+Each unit is laid out alone, so the paths between units are covered only by
+the port budgets of section 2. The register-file macro has one timing model,
+which is used at both corners.
+
+1.1 Layout sizes
+----------------
+
+Every unit is built at the sizes listed below, with the merge engine and
+relaxed ordering present. ``make gls`` simulates the netlist of the top at the
+same sizes.
+
+================ =========== =======
+Parameter        Layout size Default
+================ =========== =======
+``WR_TRACKERS``  8           128
+``RD_TRACKERS``  8           128
+``LINE_RECORDS`` 16          256
+``B_SLOTS``      16          256
+``AR_QUEUE``     8           128
+``MERGE_EN``     1           1
+``RELAXED_EN``   1           1
+================ =========== =======
+
+2. Port Budgets
+===============
+
+2.1 Setup budgets
+-----------------
+
+Every net between two units is given a point in the cycle by which its driver
+must settle it. The driver sees the rest of the cycle as its output delay, and
+each receiver sees the point as its input delay, so the two budgets of a net
+add up to one cycle. A net that is not listed settles at half the cycle. A
+port of the top keeps the 40% external budget of the top-level constraints.
+
+Several nets pass through a unit without a register. Their points are spread
+along each such chain by the depth of logic on either side, which
+``make pnr-synth`` reports for every unit as slack per input and output bus.
+The chains and their points, as fractions of the cycle, are listed below.
+
+================= =========================================================================================================================================================
+Chain             Nets and points
+================= =========================================================================================================================================================
+write acceptance  tracker and record availability 0.35, ``line_ready`` 0.38, ``wbuf_ready`` 0.35 (from ``mwr_we`` at 0.20), then the tracker and record pops and the data buffer write 0.70
+order stamp       AWVALID and AWUSER at the top port 0.40, then the stamp to the read engine, the ordering engine and the fabric engine 0.72
+snoop decision    ``retire`` and the snoop query 0.22, the grant, fail and query-grant outputs of the snoop unit 0.58, the eligible and busy answers of the ordering engine 0.72, the force and drop of the snoop unit 0.81
+DAT.O reservation ``dato_credit`` 0.35, ``dato_reserve`` 0.62
+buffer reads      every register-file read port 0.30, then DAT.O data 0.50 and the merge write 0.55
+DAT.I             the DAT.I outputs of the fabric engine and ``snp_valid`` of the snoop unit 0.25, the read buffer write 0.65, the ``GRANT_DATA`` tracker and live flag 0.60
+control           ``cfg_o``, with the quiesce request passed through from its top port, 0.52
+================= =========================================================================================================================================================
+
+2.2 Hold budgets
+----------------
+
+The hold budget of every port is 130 ps (5% of the cycle) after the clock.
+
+The buffers unit contains register-file macros and little else. Its own clock
+tree reaches the macros late, while the flops that face it in the other units
+hang off one balanced tree. The port budgets of the buffers unit are therefore
+taken from the clock at a macro rather than from the clock port.
+
+3. Synthesis at Layout Sizes
+============================
+
+``make pnr-synth`` gives the cell count and port bits of each unit, the pairs
+of input and output buses joined without a register, and the worst setup slack
+before placement at the slow corner under the budgets of section 2. The
+figures listed below are from revision bdbac70.
+
+========= ==================== ===================== ============ ============= ============= ==================
+Unit      Module               Cells                 Port bits in Port bits out Through pairs Worst slack (ps)
+========= ==================== ===================== ============ ============= ============= ==================
+merge     ``agl_merge``        3,438                 594          601           1             +403.3
+control   ``agl_csr``          5,053                 219          43            1             +248.0
+fabric    ``agl_fab_engine``   13,002                1,426        1,414         0             +458.9
+ordering  ``agl_wr_order``     6,450                 806          745           11            +157.4
+front end ``agl_axi_front``    18,480                709          805           15            +247.3
+read      ``agl_rd_engine``    24,403                1,370        1,329         4             +511.8
+snoop     ``agl_snoop_hazard`` 19,777                305          208           21            +181.1
+buffers   ``agl_line_buffer``  1,309 with 19 macros  1,929        1,217         1             +293.9
+========= ==================== ===================== ============ ============= ============= ==================
+
+4. Layout Results
+=================
+
+``make pnr`` has passed for the ordering, merge, control and fabric units. It
+has not passed for the whole block, because the front end, snoop, read and
+buffers units did not finish detailed routing.
+
+4.1 Units that pass
+-------------------
+
+Every figure of the units that pass comes from ``make pnr``, its report check
+and the flow's logs. The placed cell count includes tap cells and the final
+count does not. Slack is the worst over all endpoints, in ps, and memory is
+the peak of one flow step. The attempt count takes in every run of the unit
+under the layout configuration, and for most units the first of these used
+half-cycle budgets on every port. The results are listed below.
+
+======== ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
+Unit     Attempts Die (um)     Cells placed Cells final Unrouted DRC WC setup WC hold BC setup BC hold Time (min) Memory (GB)  Threads
+======== ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
+ordering 2        48.0 x 48.0  6,486        6,289       0        0   +71.9    +26.6   +232.7   +29.9   80         2.8          2
+merge    2        40.3 x 40.3  4,749        4,540       0        0   +223.1   +22.1   +382.9   +40.5   75         1.9          1
+control  2        42.4 x 42.4  5,287        5,139       0        0   +187.8   +14.5   +256.4   +34.2   85         2.0          1
+fabric   2        71.3 x 71.3  15,840       17,470      0        0   +199.8   +28.0   +425.6   +32.8   128        6.2          2
+======== ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
+
+The ordering, merge and control units failed setup on their input-to-output
+paths under half-cycle budgets, and pass with the budgets of section 2.
+
+4.2 Units that did not finish
+-----------------------------
+
+The state of the other four units, when these figures were taken, is listed
+below. Each ran on two threads. Their setup slack is at the WC corner after
+global routing. The report check was not run on them, so their unrouted net
+and DRC counts are not known.
+
+========= ======== ============== ===================== ======== =========== =====================================================================================
+Unit      Attempts Die (um)       Cells placed          WC setup Memory (GB) State
+========= ======== ============== ===================== ======== =========== =====================================================================================
+front end 2        82.8 x 82.8    20,392                +80.2    5.9         stopped by the kernel in the first router pass, after 55 min of detailed routing
+snoop     1        81.3 x 81.3    19,836                +18.2    5.9         stopped by hand in the second router pass, after about 50 min of detailed routing
+read      1        94.6 x 94.6    25,113                +405.4   6.0         still in detailed routing, in the third router pass, with 337 violations left after the second
+buffers   4        136.8 x 136.8  20,715 with tap cells +182.9   0.8         still in detailed routing, in the second router pass
+========= ======== ============== ===================== ======== =========== =====================================================================================
+
+Five detailed routes of about 6 GB each and a synthesis filled the 24 GiB of
+the machine, and the kernel stopped the router of the front end. The router of
+the snoop unit was then stopped by hand, with 6,368 violations left after its
+first pass, so that the others could finish. Both units stood at positive
+setup slack after global routing, the snoop unit by only 18.2 ps on
+``snp_query_valid_o``, whose compare of the queried tracker ends at the 0.22
+point. Neither result shows whether these two units route clean or meet timing
+after detailed routing, so ``make pnr`` has not passed for them. The read
+engine and the buffers were still routing when these figures were taken, so
+neither result is known.
+
+The buffers unit needed four runs to get past global routing. The first, on an
+earlier revision, ended in clock-tree synthesis, where hold repair at the
+macro data pins reached the buffer limit of the flow. With its port delays
+measured from the clock at a macro (section 2.2), 125 to 290 hold buffers are
+enough. Its global route then overflowed beside the macros at 40% utilization
+(104 gcell overflows) and at 30% (178). With 30% and 4 um channels around the
+macros it completes.
+
+4.3 Revisions
+-------------
+
+The units were laid out from revision 5b226f7. Its RTL differs from that of
+bdbac70 only in the fabric engine, which gained the retry age hold after it,
+and in two assertions of the B-slot ring that synthesis leaves out. The fabric
+engine was laid out from revision 9cd50cb, whose fabric engine RTL is that of
+bdbac70. The buffers were laid out from revision 765f307, which set their
+floorplan.
+
+5. Memory and Run Time
+======================
+
+A unit of about 20,000 cells needs about 6 GB in detailed routing, so a
+machine with 24 GiB holds three such runs at a time beside the test builds.
+Each run takes one to two hours on two threads at a load average of 10 to 17.
