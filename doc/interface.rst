@@ -826,7 +826,7 @@ R across IDs                                      order free, beats may interlea
 two bridges writing one line                      home order, each bridge's commits visible in its DAT.O order
 window opening and clear in one cycle             the clear finds no open window and changes nothing, and the window stays open
 AW while a read waits behind 2^14 strict AWs      AW held until the read leaves the AR queue (section 5.1)
-AW opening a quarter, older request pending      AW held until every request of the quarter before the current one has ended (section 3.7)
+AW opening a quarter, older request pending       AW held until every request of the quarter before the current one has ended (section 3.7)
 ================================================= ===============================================================================
 
 8. Errors and Containment
