@@ -174,6 +174,11 @@ Port                  Dir Width Description
 ``s_axi_rready_i``    in  1     ready
 ===================== === ===== =========================================================
 
+The master must never make RREADY wait for the acceptance or the B of an AW
+that the bridge has not yet accepted. The sequence hold (section 5.1) and the
+age hold (section 3.7) can keep AWREADY low until reads accepted earlier have
+given their R beats, so such a master could stop both channels.
+
 2.3 APB4 slave
 --------------
 
@@ -516,8 +521,9 @@ spans listed below.
 Request      Pending from                 Pending until
 ============ ============================ =====================================================================================================
 write line   the handshake of its AW      its line record ends (section 4.2), including an orphan that ends at its late response (section 8.2)
-read         the handshake of its AR      every line of the read has given its last R beat and, for a line whose request timed out, the late
-                                          response has arrived
+read         the handshake of its AR      every read tracker of the read has been freed. A tracker is freed once its line has given its last
+                                          R beat and, for a line whose request timed out, once the late response, or for a retried line the
+                                          answer to its credited reissue (section 8.2), has arrived
 ============ ============================ =====================================================================================================
 
 AWREADY is low in cycle n+1 when the count after cycle n is 2^14 k - 1 for
@@ -527,8 +533,8 @@ of the other conditions that hold AWREADY low and applies to AWs of both
 classes. A request stops holding AWREADY from the 12th cycle after the port
 event that ends it. That event is the ``COMP``, ``ERROR``, ``RETRY`` or late
 response arriving, the ``CANCEL`` or ``SNP_RSP`` leaving, or the R beat being
-taken. A write line that retires without fabric traffic ends once its last
-beat has been accepted and the previous line to the same address has ended.
+taken. A write line that retires without fabric traffic ends when it retires
+(section 4.3) and the previous line to the same address has ended.
 
 For example, with one read of age 5 pending, the AWs of ages 6 to 32,767 are
 accepted, and the AW that would take age 32,768 is held until the read has
@@ -542,9 +548,14 @@ meets the hold.
 The hold cannot deadlock the bridge. It waits only for requests accepted
 before the current quarter. A write line ends through messages that the home
 must send in finite time (section 3.6), and its commit waits only for older
-writes. A read ends once its R beats have been taken, so a master must not
-make RREADY wait for the acceptance or the B of an AW issued after the read,
-as in section 5.1.
+writes. A read ends once the home has answered it and its R beats have been
+taken, and section 2.2 forbids a master to make RREADY wait for an AW that
+the bridge has not yet accepted.
+
+Ages can be equal. The lines of one AW share its age, so do reads with no AW
+accepted between them, and a read shares the age of an AW accepted in the
+same cycle. Of retried requests with equal ages, writes are reissued before
+reads, and the order is otherwise free.
 
 4. Write Operation
 ==================
@@ -553,8 +564,9 @@ as in section 5.1.
 ------------------------
 
 One AW and one W beat are accepted per cycle. A W beat is accepted only after
-its AW. Each AW takes a B slot, and AWREADY is low while no B slot is free
-and while the sequence hold of section 5.1 applies. Strict AWs are numbered
+its AW. Each AW takes a B slot. AWREADY is low in every case that section 2.2
+lists for it, which include the sequence hold of section 5.1 and the age hold
+of section 3.7. Strict AWs are numbered
 in acceptance order by a 16-bit strict sequence number. The first strict AW
 after reset gets number 1.
 
@@ -569,7 +581,7 @@ taken by the snoop unit. The walker takes the next AW from the input stage
 at the edge at which it takes the last beat of the walked AW, or at a later
 edge while no B slot is free, so at the earliest at the edge after the one at
 which that beat is accepted. AWREADY is high again from the cycle after the
-walker takes it, unless another rule of this section holds it low. WREADY is
+walker takes it, unless another case of section 2.2 holds it low. WREADY is
 low while the W input stage holds two beats and while no accepted AW is owed
 a beat.
 
@@ -732,9 +744,8 @@ the accepted strict sequence, so it depends only on strict AWs already
 accepted, whose W beats, grants and commits never wait for a later AW. It
 leaves the AR queue once those writes have committed, or it is answered by
 containment, and the line split can take it, which needs a free read tracker
-and so needs R beats to be taken. A master must therefore not make RREADY wait
-for the acceptance or the B of an AW issued after the read, or the AW channel
-stops once that read has 16,384 strict AWs ahead of it. A window holds AW only
+and so needs R beats to be taken. Section 2.2 therefore forbids a master to
+make RREADY wait for an AW that the bridge has not yet accepted. A window holds AW only
 until software writes CTRL.CONTAIN_CLEAR, which the APB port accepts whatever
 the state of the AXI port.
 
@@ -827,6 +838,7 @@ two bridges writing one line                      home order, each bridge's comm
 window opening and clear in one cycle             the clear finds no open window and changes nothing, and the window stays open
 AW while a read waits behind 2^14 strict AWs      AW held until the read leaves the AR queue (section 5.1)
 AW opening a quarter, older request pending       AW held until every request of the quarter before the current one has ended (section 3.7)
+two retried requests of equal age                 the write is reissued first, otherwise order free (section 3.7)
 ================================================= ===============================================================================
 
 8. Errors and Containment
