@@ -193,7 +193,7 @@ class Grant:
 
 
 class LineState:
-    __slots__ = ("grant", "snoop", "reads", "waiting", "phantom")
+    __slots__ = ("grant", "snoop", "reads", "waiting", "phantom", "shared")
 
     def __init__(self):
         self.grant = None
@@ -201,6 +201,18 @@ class LineState:
         self.reads = deque()
         self.waiting = deque()
         self.phantom = None
+        self.shared = {}
+
+
+class PhantomRead:
+    __slots__ = ("agent", "addr", "image", "cycle", "hit")
+
+    def __init__(self, agent, addr):
+        self.agent = agent
+        self.addr = addr
+        self.image = None
+        self.cycle = None
+        self.hit = False
 
 
 class Snoop:
@@ -243,6 +255,7 @@ class HomeCore:
         self.read_log = []
         self.snoop_log = []
         self.response_log = []
+        self.phantom_log = []
         self.trace = False
         self.reset()
 
@@ -253,6 +266,7 @@ class HomeCore:
         self.grant_queue = []
         self.snoop_queue = []
         self.snoops = {}
+        self.phantom_reads = []
         self.live_grants = set()
         self.reserved = 0
         self.reclaimed = {}
@@ -431,7 +445,7 @@ class HomeCore:
 
     def _after_snoop(self, snoop, state):
         if snoop.reason == "phantom" and state.grant is None:
-            state.phantom = self.rng.getrandbits(8 * LINE_BYTES)
+            self._phantom_write(snoop.addr, state, self.rng.getrandbits(8 * LINE_BYTES))
 
     # ========================================================================
     # DAT.O
@@ -552,13 +566,14 @@ class HomeCore:
             state = self.line(addr)
             if state.grant is not grant:
                 continue
-            self._writeback_phantom(addr, state)
+            self._invalidate_phantoms(addr, state)
             grant.state = "granted"
             self.stats["grants"] += 1
 
             def sent(grant=grant, addr=addr):
                 grant.sent_cycle = self.now
                 self.grant_log.append(self._entry(grant.link, addr, grant.tag))
+                self._check_no_copies(addr, grant)
                 if addr in self.cfg.cancel_snoop_lines:
                     # Snooped once, by an agent that only reads the line
                     self.cfg.cancel_snoop_lines.discard(addr)
@@ -669,6 +684,64 @@ class HomeCore:
         if state.phantom is not None:
             self.history.write(addr, state.phantom, "phantom", state.phantom)
             state.phantom = None
+            self.phantom_log.append((self.now, addr, "write back", None))
+
+    def _phantom_write(self, addr, state, image):
+        for agent in sorted(state.shared):
+            self.phantom_log.append((self.now, addr, "invalidate", agent))
+        state.shared.clear()
+        state.phantom = image
+
+    def _invalidate_phantoms(self, addr, state):
+        self._writeback_phantom(addr, state)
+        for agent in sorted(state.shared):
+            self.phantom_log.append((self.now, addr, "invalidate", agent))
+        state.shared.clear()
+
+    def _check_no_copies(self, addr, grant):
+        state = self.line(addr)
+        self.phantom_log.append((self.now, addr, "grant", grant.tag))
+        if state.phantom is not None:
+            self.fail(f"{grant.link.label}grant tag {grant.tag:#x} for line 0x{addr:x} sent while "
+                      "a phantom agent holds it modified")
+        if state.shared:
+            self.fail(f"{grant.link.label}grant tag {grant.tag:#x} for line 0x{addr:x} sent while "
+                      f"phantom agents {sorted(state.shared)} hold shared copies")
+
+    def phantom_read(self, addr, agent):
+        """Queue a read of a line by a phantom agent, answered once no sent grant holds the line."""
+        read = PhantomRead(agent, addr)
+        self.phantom_reads.append(read)
+        return read
+
+    def _serve_phantom_reads(self):
+        waiting = []
+        for read in self.phantom_reads:
+            addr, agent = read.addr, read.agent
+            state = self.line(addr)
+            if agent in state.shared:
+                read.hit = True
+                read.image = state.shared[agent]
+            elif state.snoop is None and (state.grant is None or state.grant.state != "granted"):
+                # A requested grant has not taken the line yet, and a committed one has made it current
+                self._writeback_phantom(addr, state)
+                read.image = state.shared[agent] = self.history.memory(addr)
+            else:
+                waiting.append(read)
+                continue
+            read.cycle = self.now
+            self.phantom_log.append((self.now, addr, "hit" if read.hit else "read", agent))
+            self._check_phantom_read(read)
+        self.phantom_reads = waiting
+
+    def _check_phantom_read(self, read):
+        addr = read.addr
+        events = self.history.events(addr)
+        floor = max((position + 1 for position, (kind, _) in enumerate(events) if kind == "commit"),
+                    default=0)
+        if read.image not in self.history.versions(addr)[floor:]:
+            self.fail(f"phantom agent {read.agent} read line 0x{addr:x} older than its last COMMIT"
+                      f"{' from its own shared copy' if read.hit else ''}")
 
     def _granted_lines(self):
         """Lines whose grant has left and that no snoop holds, in directory order."""
@@ -689,6 +762,8 @@ class HomeCore:
 
     def _phantoms(self):
         cfg = self.cfg
+        if self.phantom_reads:
+            self._serve_phantom_reads()
         if cfg.grant_resources:
             self._reclaim()
         queue = self.snoop_queue
@@ -779,7 +854,7 @@ class HomeCore:
                 return True
             if any(link.inbox[lane] for lane in INBOUND):
                 return True
-        if self.grant_queue or self.snoops:
+        if self.grant_queue or self.snoops or self.phantom_reads:
             return True
         return any(state.grant is not None or state.reads or state.waiting
                    for state in self.lines.values())
@@ -1025,4 +1100,4 @@ class HomeNode(HomeCore):
             state = self.line(addr)
             if state.grant is None and state.snoop is None and not state.reads:
                 self._writeback_phantom(addr, state)
-                state.phantom = self.rng.getrandbits(8 * LINE_BYTES)
+                self._phantom_write(addr, state, self.rng.getrandbits(8 * LINE_BYTES))
