@@ -527,8 +527,7 @@ class HomeCore:
         elif op == REQ_CRD_RETURN:
             self._spend_token(link, "CRD_RETURN")
             link.crd_returns += 1
-            if self.cfg.grant_resources:
-                self.reserved -= 1
+            self._unreserve(f"{link.label}CRD_RETURN")
         else:
             self.fail(f"{link.label}REQ.W opcode {op}")
 
@@ -558,6 +557,13 @@ class HomeCore:
         if link.crd_tokens <= 0:
             self.fail(f"{link.label}{what} with no credit grant outstanding")
         link.crd_tokens -= 1
+
+    def _unreserve(self, what):
+        if not self.cfg.grant_resources:
+            return
+        self.reserved -= 1
+        if self.reserved < 0:
+            self.fail(f"{what} took a grant resource that no credit grant had reserved")
 
     def _issue_grants(self):
         queue = self.grant_queue
@@ -624,6 +630,7 @@ class HomeCore:
 
     def _read_credit(self, link):
         self._spend_token(link, "credited READ")
+        self._unreserve(f"{link.label}credited READ")
 
     def _serve_line(self, addr, state):
         if not state.reads:
@@ -848,7 +855,12 @@ class HomeCore:
     # End of test
     # ========================================================================
 
+    def _owed_credit_grants(self):
+        return 0
+
     def busy(self):
+        if self._owed_credit_grants():
+            return True
         for link in self.links:
             if any(link.outbox[lane] for lane in OUTBOUND):
                 return True
@@ -869,6 +881,11 @@ class HomeCore:
                           f"{len(state.waiting)} grant requests waiting")
         if self.snoops:
             self.fail(f"end: {len(self.snoops)} snoops never answered")
+        if self._owed_credit_grants():
+            self.fail(f"end: {self._owed_credit_grants()} credit grants still owed")
+        if self.cfg.grant_resources and (self.reserved or self.live_grants):
+            self.fail(f"end: {self.reserved} resources reserved and {len(self.live_grants)} "
+                      "grants live")
         for link in self.links:
             for lane in INBOUND:
                 if link.inbox[lane]:
@@ -1022,8 +1039,8 @@ class HomeNode(HomeCore):
     def _grant_request(self, msg, state):
         addr, tag = msg["addr"], msg["tag"]
         self._check_request(self.link, msg)
-        if msg["credited"] and self.cfg.grant_resources:
-            self.reserved -= 1
+        if msg["credited"]:
+            self._unreserve("credited request")
         if state.grant is not None:
             self.fail(f"second request for line 0x{addr:x} (tag {tag:#x}) while tag "
                       f"{state.grant.tag:#x} is {state.grant.state}")
@@ -1033,13 +1050,7 @@ class HomeNode(HomeCore):
                 or len(self.live_grants) + self.reserved >= limit):
             # Limited resources: the credit grant waits for a free one
             self.cfg.retry_lines.discard(addr)
-            self.stats["retries"] += 1
-
-            def owe():
-                self.credits_owed += 1
-
-            # The credit grant is owed once the RETRY has left, so it can never pass it
-            self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_RETRY, tag), owe)
+            self._retry(tag)
             return
         if not msg["credited"] and addr in self.cfg.retry_lines:
             self.cfg.retry_lines.discard(addr)
@@ -1066,6 +1077,14 @@ class HomeNode(HomeCore):
 
     def _retry(self, tag):
         self.stats["retries"] += 1
+        if self.cfg.grant_resources:
+            # Each credit grant reserves a resource, so _reclaim sends it once one is free.
+            # It is owed only after the RETRY has left, because it must never pass it.
+            def owe():
+                self.credits_owed += 1
+
+            self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_RETRY, tag), owe)
+            return
         self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_RETRY, tag))
         self._grant_credit(self.link, self.latency(self.cfg.credit_grant_delay))
 
@@ -1077,6 +1096,9 @@ class HomeNode(HomeCore):
             self._grant_credit(self.link, 0)
         if self.credits_owed:
             self._reclaim_line(self._granted_lines())
+
+    def _owed_credit_grants(self):
+        return self.credits_owed
 
     # ========================================================================
     # REQ.R

@@ -138,8 +138,7 @@ class SharedHome(HomeCore):
         limit = self.cfg.grant_resources
         action = None
         if msg["credited"]:
-            if limit:
-                self.reserved -= 1
+            self._unreserve(f"{link.label}credited request")
         else:
             queue = self.faults.get((link.index, addr))
             action = queue.popleft() if queue else None
@@ -206,11 +205,6 @@ class SharedHome(HomeCore):
     # REQ.R
     # ========================================================================
 
-    def _read_credit(self, link):
-        super()._read_credit(link)
-        if self.cfg.grant_resources:
-            self.reserved -= 1
-
     def _retry_read(self, link, addr, tag):
         self._retry(link, addr, tag, "random")
 
@@ -222,16 +216,11 @@ class SharedHome(HomeCore):
     # End of test
     # ========================================================================
 
-    def busy(self):
-        return bool(self.owed_queue) or super().busy()
+    def _owed_credit_grants(self):
+        return len(self.owed_queue)
 
     def final_check(self):
         super().final_check()
-        if self.owed_queue:
-            self.fail(f"end: {len(self.owed_queue)} credit grants still owed")
-        if self.cfg.grant_resources and (self.reserved or self.live_grants):
-            self.fail(f"end: {self.reserved} resources reserved and {len(self.live_grants)} "
-                      "grants live")
         for link in self.links:
             if link.crd_tokens:
                 self.fail(f"end: {link} holds {link.crd_tokens} credit grants neither used nor returned")
