@@ -41,6 +41,9 @@ BRIDGE_RX_CREDITS = 8
 # Sent in cycle t, seen by the bridge at t+1, returned by t+3, sampled here by t+4
 CREDIT_RETURN_BOUND = 4
 
+# A held grant waits here until the test releases it
+HELD = 1 << 40
+
 INBOUND = ("reqw", "reqr", "rsps", "dato")
 # SNP drives last, so a snoop can leave in the cycle of its grant
 OUTBOUND = ("rspa", "rspc", "dati", "snp")
@@ -564,6 +567,22 @@ class HomeCore:
         self.reserved -= 1
         if self.reserved < 0:
             self.fail(f"{what} took a grant resource that no credit grant had reserved")
+
+    def _release_grants(self, due=None):
+        """Make withheld grants ready now, every one or those that `due` picks, and count them."""
+        count = 0
+        queue = []
+        for ready, order, addr, grant in self.grant_queue:
+            if ready >= HELD and (due is None or due(grant)):
+                ready = self.now
+                count += 1
+            queue.append((ready, order, addr, grant))
+        heapq.heapify(queue)
+        self.grant_queue = queue
+        return count
+
+    def _holding_grants(self):
+        return any(ready >= HELD for ready, *_ in self.grant_queue)
 
     def _issue_grants(self):
         queue = self.grant_queue

@@ -2,18 +2,14 @@
 # home_faults.py : home node with injected faults and its checker
 # ============================================================================
 
-import heapq
 from collections import deque
 from dataclasses import dataclass
 
-from home import (DATI_GRANT_DATA, DATI_READ_DATA, HomeNode, REQ_CANCEL, REQ_CRD_RETURN,
+from home import (DATI_GRANT_DATA, DATI_READ_DATA, HELD, HomeNode, REQ_CANCEL, REQ_CRD_RETURN,
                   REQ_GRANT_FULL, REQ_GRANT_PART, REQ_READ, RSPA_ERROR, TAG_READ_BIT)
 from refmodel import (FULL_MASK, Containment, ContainmentWorlds, LINE_BYTES, RESP_OKAY, RESP_SLVERR,
                       RefModel, mask_bits)
 from regs import HDR
-
-# A held grant waits here until the test releases it
-HELD = 1 << 40
 
 
 # ============================================================================
@@ -232,6 +228,10 @@ class FaultHome(HomeNode):
         queue = table.get(addr)
         return queue.popleft() if queue else None
 
+    def _note_request(self, msg):
+        self.tags[msg["tag"]] = msg["addr"]
+        self.requests.append((self.now, msg["op"], msg["tag"], msg["addr"], msg["credited"]))
+
     def _send_error(self, tag, addr, hold=False):
         self.errors_sent.append((self.now, tag, addr))
         msg = ("rspa", RSPA_ERROR, tag)
@@ -255,8 +255,7 @@ class FaultHome(HomeNode):
 
     def _grant_request(self, msg, state):
         addr, tag = msg["addr"], msg["tag"]
-        self.tags[tag] = addr
-        self.requests.append((self.now, msg["op"], tag, addr, msg["credited"]))
+        self._note_request(msg)
         action = None if msg["credited"] else self._next(self.write_faults, addr)
         if action in ("error", "hold_error"):
             if tag & TAG_READ_BIT or state.grant is not None:
@@ -272,6 +271,10 @@ class FaultHome(HomeNode):
             if action == "retry_fail":
                 self.ref.drop(addr, "RETRY", self.now)
             return
+        self._grant_with(action, msg, state)
+
+    def _grant_with(self, action, msg, state):
+        addr, tag = msg["addr"], msg["tag"]
         if action == "hold":
             self.cfg.slow_lines[addr] = HELD
         if action == "poison":
@@ -287,38 +290,39 @@ class FaultHome(HomeNode):
         kept = deque()
         while inbox:
             msg = inbox.popleft()
-            addr, tag = msg["addr"], msg["tag"]
-            if msg["op"] != REQ_READ:
+            if msg["op"] != REQ_READ or not self._read_fault(msg):
                 kept.append(msg)
-                continue
-            self.tags[tag] = addr
-            self.requests.append((self.now, msg["op"], tag, addr, msg["credited"]))
-            action = None if msg["credited"] else self._next(self.read_faults, addr)
-            if action in ("error", "hold_error"):
-                self._consumed("reqr")
-                self._send_error(tag, addr, hold=action == "hold_error")
-                continue
-            if action == "retry":
-                self._consumed("reqr")
-                self._retry(tag)
-                continue
-            if action in ("poison", "hold", "hold_poison"):
-                self.data_actions[tag] = action
-            kept.append(msg)
         inbox.extend(kept)
         super()._process_reqr()
+
+    def _read_fault(self, msg):
+        """Take the read's fault, and say whether it answered the read."""
+        addr, tag = msg["addr"], msg["tag"]
+        self._note_request(msg)
+        action = None if msg["credited"] else self._next(self.read_faults, addr)
+        if self._read_answered(action, tag, addr):
+            return True
+        if action in ("poison", "hold", "hold_poison"):
+            self.data_actions[tag] = action
+        return False
+
+    def _read_answered(self, action, tag, addr):
+        """Answer a read by its error or retry fault, and say whether it was."""
+        if action in ("error", "hold_error"):
+            self._consumed("reqr")
+            self._send_error(tag, addr, hold=action == "hold_error")
+            return True
+        if action == "retry":
+            self._consumed("reqr")
+            self._retry(tag)
+            return True
+        return False
 
     # Snoop responses
     def _process_rsps(self):
         for msg in self.inbox["rsps"]:
             self.snoop_responses.append((self.now, msg["stag"], msg["status"]))
         super()._process_rsps()
-
-    def snoop_line(self, addr):
-        state = self.lines.get(addr)
-        if state is None or state.grant is None or state.grant.state != "granted":
-            self.fail(f"test snoop of line 0x{addr:x}, which holds no grant")
-        self._snoop(addr, state.grant, "test")
 
     # Commits
     def _process_dato(self):
@@ -354,10 +358,7 @@ class FaultHome(HomeNode):
         held, self.held = self.held, []
         for lane, msg, on_send in held:
             super().post(lane, 0, msg, on_send)
-        queue = [(self.now if ready >= HELD else ready, order, addr, grant)
-                 for ready, order, addr, grant in self.grant_queue]
-        heapq.heapify(queue)
-        self.grant_queue = queue
+        self._release_grants()
         return len(held)
 
     def release_tag(self, lane, tag):
@@ -378,7 +379,7 @@ class FaultHome(HomeNode):
         return False
 
     def holding(self):
-        return bool(self.held) or any(ready >= HELD for ready, *_ in self.grant_queue)
+        return bool(self.held) or self._holding_grants()
 
     # Link state
     def raise_link(self):
@@ -522,13 +523,16 @@ class MixHome(FaultHome):
         self.snoop_chance = getattr(self, "snoop_chance", 0.0)
         self.retry_chance = getattr(self, "retry_chance", 0.0)
 
-    def _grant_request(self, msg, state):
-        addr, tag = msg["addr"], msg["tag"]
-
+    def _forget_stale(self, msg):
         # A victim that never committed leaves its actions behind on a tag now reused
-        if self.tags.get(tag) != addr:
+        tag = msg["tag"]
+        if self.tags.get(tag) != msg["addr"]:
             self.comp_actions.pop(tag, None)
             self.data_actions.pop(tag, None)
+
+    def _grant_request(self, msg, state):
+        addr = msg["addr"]
+        self._forget_stale(msg)
         if (addr not in self.victim_lines and not msg["credited"]
                 and self.rng.random() < self.retry_chance):
             self.inject(addr, "retry")
@@ -539,8 +543,7 @@ class MixHome(FaultHome):
             if msg.get("drawn"):
                 continue
             msg["drawn"] = True
-            if self.tags.get(msg["tag"]) != msg["addr"]:
-                self.data_actions.pop(msg["tag"], None)
+            self._forget_stale(msg)
             if (msg["addr"] not in self.victim_lines and not msg["credited"]
                     and self.rng.random() < self.retry_chance):
                 self.inject(msg["addr"], "retry", read=True)
@@ -554,10 +557,8 @@ class MixHome(FaultHome):
     def _phantoms(self):
         super()._phantoms()
         if self.snoop_chance and self.rng.random() < self.snoop_chance:
-            granted = [(addr, state.grant) for addr, state in self.lines.items()
-                       if addr not in self.victim_lines and state.grant is not None
-                       and state.grant.state == "granted" and state.grant.sent_cycle is not None
-                       and state.snoop is None]
+            granted = [(addr, state.grant) for addr, state in self._granted_lines()
+                       if addr not in self.victim_lines]
             if granted:
                 addr, grant = self.rng.choice(granted)
                 self._snoop(addr, grant, "phantom")
@@ -574,14 +575,7 @@ class MixHome(FaultHome):
                 kept.append(entry)
                 kept_since.append(since)
         self.held, self.held_since = kept, kept_since
-        queue = []
-        for ready, order, addr, grant in self.grant_queue:
-            if ready >= HELD and self.now - grant.request_cycle >= age:
-                ready = self.now
-                count += 1
-            queue.append((ready, order, addr, grant))
-        heapq.heapify(queue)
-        self.grant_queue = queue
+        count += self._release_grants(lambda grant: self.now - grant.request_cycle >= age)
         return count
 
 
@@ -1036,11 +1030,8 @@ class DenseHome(MixHome):
 
     def _grant_request(self, msg, state):
         addr, tag, op = msg["addr"], msg["tag"], msg["op"]
-        if self.tags.get(tag) != addr:
-            self.comp_actions.pop(tag, None)
-            self.data_actions.pop(tag, None)
-        self.tags[tag] = addr
-        self.requests.append((self.now, op, tag, addr, msg["credited"]))
+        self._forget_stale(msg)
+        self._note_request(msg)
         self.ref.request_op = op
         if msg["credited"]:
             HomeNode._grant_request(self, msg, state)
@@ -1069,49 +1060,29 @@ class DenseHome(MixHome):
         if action == "retry_fail":
             self._retry(tag)
             return
-        if action == "hold":
-            self.cfg.slow_lines[addr] = HELD
-        elif action == "poison":
-            self.data_actions[tag] = "poison"
+        if action == "poison":
             self.poison_lines[tag] = line
-        else:
-            self.comp_actions[tag] = action
-        HomeNode._grant_request(self, msg, state)
-        self.cfg.slow_lines.pop(addr, None)
+        self._grant_with(action, msg, state)
 
     def _process_reqr(self):
-        inbox = self.inbox["reqr"]
-        kept = deque()
-        while inbox:
-            msg = inbox.popleft()
-            addr, tag = msg["addr"], msg["tag"]
-            if msg["op"] != REQ_READ:
-                kept.append(msg)
-                continue
-            if self.tags.get(tag) != addr:
-                self.data_actions.pop(tag, None)
-            self.tags[tag] = addr
-            self.requests.append((self.now, msg["op"], tag, addr, msg["credited"]))
-            action = None if msg["credited"] else self._next(self.read_faults, addr)
-            if action is None:
-                if (not msg["credited"] and addr not in self.victim_lines
-                        and self.rng.random() < self.retry_chance):
-                    self._consumed("reqr")
-                    self._retry(tag)
-                    continue
-                kept.append(msg)
-                continue
-            self.consumed.append(("read", action, addr, tag, None))
-            self.ref.bind_read(addr, action, tag, self.now)
-            if action == "error":
-                self._consumed("reqr")
-                self._send_error(tag, addr)
-                continue
-            if action == "retry":
+        # Random retries are drawn here, not by the mix home
+        FaultHome._process_reqr(self)
+
+    def _read_fault(self, msg):
+        addr, tag = msg["addr"], msg["tag"]
+        self._forget_stale(msg)
+        self._note_request(msg)
+        action = None if msg["credited"] else self._next(self.read_faults, addr)
+        if action is None:
+            if (not msg["credited"] and addr not in self.victim_lines
+                    and self.rng.random() < self.retry_chance):
                 self._consumed("reqr")
                 self._retry(tag)
-                continue
-            self.data_actions[tag] = action
-            kept.append(msg)
-        inbox.extend(kept)
-        HomeNode._process_reqr(self)
+                return True
+            return False
+        self.consumed.append(("read", action, addr, tag, None))
+        self.ref.bind_read(addr, action, tag, self.now)
+        if self._read_answered(action, tag, addr):
+            return True
+        self.data_actions[tag] = action
+        return False

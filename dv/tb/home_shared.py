@@ -2,13 +2,9 @@
 # home_shared.py : home node shared by several bridges
 # ============================================================================
 
-import heapq
 from collections import deque
 
-from home import REQ_GRANT_FULL, REQ_GRANT_PART, RSPA_ERROR, RSPA_RETRY, HomeCore
-
-# A held grant waits here until the test releases it
-HELD = 1 << 40
+from home import HELD, REQ_GRANT_FULL, REQ_GRANT_PART, RSPA_ERROR, RSPA_RETRY, HomeCore
 
 
 class Prefixed:
@@ -58,13 +54,10 @@ class SharedHome(HomeCore):
 
     def release(self):
         """Send every withheld grant now."""
-        queue = [(self.now if ready >= HELD else ready, order, addr, grant)
-                 for ready, order, addr, grant in self.grant_queue]
-        heapq.heapify(queue)
-        self.grant_queue = queue
+        self._release_grants()
 
     def holding(self):
-        return any(ready >= HELD for ready, *_ in self.grant_queue)
+        return self._holding_grants()
 
     def granted_to(self, addr):
         state = self.lines.get(addr)
