@@ -176,6 +176,7 @@ module agl_snoop_fv
       .timeout_tick_i      (timeout_tick_i),
       .err_valid_o         (err_valid),
       .err_o               (err),
+      .age_phase_o         (),
       .idle_o              (idle)
   );
 

@@ -232,6 +232,7 @@ module agl_snoop_hazard_unit
       .timeout_tick_i      (timeout_tick_i),
       .err_valid_o         (err_valid_o),
       .err_o               (err),
+      .age_phase_o         (),
       .idle_o              (idle_o)
   );
 
