@@ -63,6 +63,7 @@ module agl_rd_rob_fv
       .append_beats_i(append_beats_i),
       .append_last_i (append_last_i),
       .append_first_i(append_first_i),
+      .append_phase_i(1'b0),
       .arrive_i      (arrive_i),
       .arrive_err_i  (arrive_err_i),
       .arrive_zero_i (arrive_zero_i),
@@ -77,6 +78,7 @@ module agl_rd_rob_fv
       .s_axi_rlast_o (r_last),
       .s_axi_rvalid_o(r_valid),
       .s_axi_rready_i(s_axi_rready_i),
+      .beat_phase_o  (),
       .idle_o        (idle)
   );
 

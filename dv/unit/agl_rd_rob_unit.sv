@@ -69,6 +69,7 @@ module agl_rd_rob_unit
       .append_beats_i(append_beats_i),
       .append_last_i (append_last_i),
       .append_first_i(append_first_i),
+      .append_phase_i(1'b0),
       .arrive_i      (arrive_i),
       .arrive_err_i  (arrive_err_i),
       .arrive_zero_i (arrive_zero_i),
@@ -83,6 +84,7 @@ module agl_rd_rob_unit
       .s_axi_rlast_o (s_axi_rlast_o),
       .s_axi_rvalid_o(s_axi_rvalid_o),
       .s_axi_rready_i(s_axi_rready_i),
+      .beat_phase_o  (),
       .idle_o        (idle_o)
   );
 

@@ -46,7 +46,8 @@ module agl_rd_arq
     output logic seq_hold_o,
     output logic seq_hold_edge_o,
 
-    output logic empty_o
+    output logic [1:0] age_phase_o,
+    output logic       empty_o
 );
 
   // ==========================================================================
@@ -422,6 +423,37 @@ module agl_rd_arq
   assign seq_hold_edge_o = seq_hold_edge_q;
 
   // ==========================================================================
+  // Age phases
+  // ==========================================================================
+  // Reads are counted by age bit 14 from the AR handshake until they leave
+  // the gate, so an entry in the RAM needs no read port of its own.
+
+  localparam int unsigned PHASE_BIT = AGE_WIDTH - 2;
+  localparam int unsigned HELD_WIDTH = $clog2(AR_QUEUE + PF_DEPTH + 6);
+
+  typedef logic [HELD_WIDTH-1:0] held_count_t;
+
+  held_count_t held_count_q[2];
+  logic        gate_leave;
+
+  assign gate_leave = gate_valid && gate_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_count_q[0] <= '0;
+      held_count_q[1] <= '0;
+    end else begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        held_count_q[p] <= held_count_q[p]
+            + held_count_t'(skid_in_valid && (order_stamp_i.age[PHASE_BIT] == 1'(p)))
+            - held_count_t'(gate_leave && (gate_entry.age[PHASE_BIT] == 1'(p)));
+      end
+    end
+  end
+
+  assign age_phase_o = {held_count_q[1] != '0, held_count_q[0] != '0};
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -541,6 +573,7 @@ module agl_rd_arq
                                        seq_t'(commit_seq_i - oldest_stamp) <= HOLD_DISTANCE ||
                                        seq_t'(oldest_stamp - commit_seq_i) <= HOLD_DISTANCE)
   `AGL_ASSERT(a_oldest_reference, queued |-> seq_t'(oldest_stamp - oldest_q) <= HOLD_DISTANCE)
+  `AGL_ASSERT(a_held_count_empty, empty_o |-> (held_count_q[0] == '0) && (held_count_q[1] == '0))
   `AGL_COVER(c_seq_hold, seq_hold_q)
   `AGL_COVER(c_previous_contained, pf_pop && !head_current && head_contained)
   `AGL_COVER(c_previous_ordered, pf_pop && !head_current && !head_contained)

@@ -71,7 +71,8 @@ module agl_rd_engine
     output logic       err_valid_o,
     output err_event_t err_o,
 
-    output logic idle_o
+    output logic [1:0] age_phase_o,
+    output logic       idle_o
 );
 
   localparam int unsigned BEATS_WIDTH = 9;
@@ -92,6 +93,7 @@ module agl_rd_engine
   age_t            gate_age;
   logic            gate_contained;
   logic            arq_empty;
+  logic      [1:0] arq_phase;
 
   agl_rd_arq #(
       .AR_QUEUE(AR_QUEUE)
@@ -126,6 +128,7 @@ module agl_rd_engine
       .gate_contained_o(gate_contained),
       .seq_hold_o      (seq_hold_o),
       .seq_hold_edge_o (seq_hold_edge_o),
+      .age_phase_o     (arq_phase),
       .empty_o         (arq_empty)
   );
 
@@ -217,6 +220,7 @@ module agl_rd_engine
   logic    [RD_TRACKERS-1:0] arrive_err;
   logic    [RD_TRACKERS-1:0] arrive_zero;
   logic                      track_busy;
+  logic    [            1:0] track_phase;
 
   // Rejected and contained bursts keep their place in the ID list but
   // send nothing to the fabric
@@ -256,6 +260,7 @@ module agl_rd_engine
       .timeout_tick_i (timeout_tick_i),
       .err_valid_o    (err_valid_o),
       .err_o          (err_o),
+      .age_phase_o    (track_phase),
       .busy_o         (track_busy)
   );
 
@@ -265,6 +270,7 @@ module agl_rd_engine
 
   logic [7:0] line_beats_m1;
   logic       rob_idle;
+  logic [1:0] rob_phase;
 
   assign line_beats_m1 = 8'(split_line_beats - beats_t'(1));
 
@@ -282,6 +288,7 @@ module agl_rd_engine
       .arrive_i      (arrive),
       .arrive_err_i  (arrive_err),
       .arrive_zero_i (arrive_zero),
+      .append_phase_i(burst_age_q[AGE_WIDTH-2]),
       .done_valid_o  (done_valid),
       .done_trk_o    (done_trk),
       .rbuf_re_o     (rbuf_re_o),
@@ -293,8 +300,40 @@ module agl_rd_engine
       .s_axi_rlast_o (s_axi_rlast_o),
       .s_axi_rvalid_o(s_axi_rvalid_o),
       .s_axi_rready_i(s_axi_rready_i),
+      .beat_phase_o  (rob_phase),
       .idle_o        (rob_idle)
   );
+
+  // ==========================================================================
+  // Age phases
+  // ==========================================================================
+  // A read is counted in the AR queue, then in the split, then in its
+  // trackers and finally in the R output. Each hand-over clears one term at
+  // the edge that sets the next, and the queue, split and R terms are
+  // delayed to match the two registers of the tracker tree, so no read
+  // drops out between stages.
+
+  logic [1:0] split_phase;
+  logic [1:0] direct_phase;
+  logic [1:0] direct_phase_q[2];
+  logic [1:0] age_phase_q;
+
+  assign split_phase  = split_valid ? (2'b01 << burst_age_q[AGE_WIDTH-2]) : 2'b00;
+  assign direct_phase = arq_phase | split_phase | rob_phase;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      direct_phase_q[0] <= '0;
+      direct_phase_q[1] <= '0;
+      age_phase_q       <= '0;
+    end else begin
+      direct_phase_q[0] <= direct_phase;
+      direct_phase_q[1] <= direct_phase_q[0];
+      age_phase_q       <= direct_phase_q[1] | track_phase;
+    end
+  end
+
+  assign age_phase_o = age_phase_q;
 
   // ==========================================================================
   // Idle

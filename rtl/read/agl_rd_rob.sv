@@ -22,6 +22,7 @@ module agl_rd_rob
     input logic    [BEAT_WIDTH-1:0] append_beats_i,
     input logic                     append_last_i,
     input logic                     append_first_i,
+    input logic                     append_phase_i,
 
     input logic [RD_TRACKERS-1:0] arrive_i,
     input logic [RD_TRACKERS-1:0] arrive_err_i,
@@ -41,7 +42,8 @@ module agl_rd_rob
     output logic             s_axi_rvalid_o,
     input  logic             s_axi_rready_i,
 
-    output logic idle_o
+    output logic [1:0] beat_phase_o,
+    output logic       idle_o
 );
 
   localparam int unsigned OUT_DEPTH = 3;
@@ -65,6 +67,7 @@ module agl_rd_rob
   } step_e;
 
   typedef struct packed {
+    logic       phase;
     axi_id_t    id;
     logic [1:0] resp;
     logic       last;
@@ -87,6 +90,7 @@ module agl_rd_rob
   trk_vec_t err_q;
   trk_vec_t zero_q;
   trk_vec_t last_q;
+  trk_vec_t phase_q;
   beat_t    beats_q     [RD_TRACKERS];
   axi_id_t  id_q        [RD_TRACKERS];
 
@@ -398,6 +402,7 @@ module agl_rd_rob
       beats_q[append_idx] <= append_beats_i;
       id_q[append_idx]    <= append_id_i;
       last_q[append_idx]  <= append_last_i;
+      phase_q[append_idx] <= append_phase_i;
     end
     for (int unsigned i = 0; i < RD_TRACKERS; i++) begin
       if (arrive_i[i]) begin
@@ -419,6 +424,7 @@ module agl_rd_rob
   logic    [1:0] read_resp_q;
   logic          read_last_q;
   logic          read_zero_q;
+  logic          read_phase_q;
   r_beat_t       read_beat;
 
   assign rbuf_re_o    = issue && !cur_zero_q;
@@ -434,18 +440,20 @@ module agl_rd_rob
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      read_id_q   <= cur_id_q;
-      read_resp_q <= cur_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-      read_last_q <= beat_end && cur_last_q;
-      read_zero_q <= cur_zero_q;
+      read_id_q    <= cur_id_q;
+      read_resp_q  <= cur_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      read_last_q  <= beat_end && cur_last_q;
+      read_zero_q  <= cur_zero_q;
+      read_phase_q <= phase_q[cur_q];
     end
   end
 
   always_comb begin
-    read_beat.id   = read_id_q;
-    read_beat.resp = read_resp_q;
-    read_beat.last = read_last_q;
-    read_beat.data = read_zero_q ? '0 : rbuf_rdata_i;
+    read_beat.phase = read_phase_q;
+    read_beat.id    = read_id_q;
+    read_beat.resp  = read_resp_q;
+    read_beat.last  = read_last_q;
+    read_beat.data  = read_zero_q ? '0 : rbuf_rdata_i;
   end
 
   // ==========================================================================
@@ -525,6 +533,29 @@ module agl_rd_rob
   end
 
   assign idle_o = (lines_q == '0) && (out_count_q == '0);
+
+  // ==========================================================================
+  // Age phases
+  // ==========================================================================
+  // Each beat carries the age bit 14 of its line from issue until it is
+  // taken. Bit p is set while an issued beat of phase p waits.
+
+  logic [OUT_WIDTH-1:0] phase_count_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_count_q[0] <= '0;
+      phase_count_q[1] <= '0;
+    end else begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        phase_count_q[p] <= phase_count_q[p]
+                            + OUT_WIDTH'(issue && (phase_q[cur_q] == 1'(p)))
+                            - OUT_WIDTH'(r_pop && (r_beat_q.phase == 1'(p)));
+      end
+    end
+  end
+
+  assign beat_phase_o = {phase_count_q[1] != '0, phase_count_q[0] != '0};
 
   // ==========================================================================
   // Assertions
