@@ -57,6 +57,8 @@ module agl_fab_engine
     input  logic         dato_valid_i,
     input  dato_msg_t    dato_i,
     input  age_t         accept_age_i,
+    input  logic [1:0]   wr_age_phase_i,
+    input  logic [1:0]   rd_age_phase_i,
 
     output logic      snp_valid_o,
     input  logic      snp_ready_i,
@@ -304,6 +306,8 @@ module agl_fab_engine
       .rsent_age_i       (rreq_i.age),
       .rsent_credited_i  (rreq_i.credited),
       .accept_age_i      (accept_age_i),
+      .wr_age_phase_i    (wr_age_phase_i),
+      .rd_age_phase_i    (rd_age_phase_i),
       .crd_return_valid_o(crd_return_valid),
       .crd_return_ready_i(reqw_avail),
       .reissue_valid_o   (reissue_valid_o),

@@ -32,6 +32,8 @@ module agl_fab_retry
     input age_t     rsent_age_i,
     input logic     rsent_credited_i,
     input age_t     accept_age_i,
+    input logic [1:0] wr_age_phase_i,
+    input logic [1:0] rd_age_phase_i,
 
     output logic     crd_return_valid_o,
     input  logic     crd_return_ready_i,
@@ -211,29 +213,46 @@ module agl_fab_retry
   // ==========================================================================
   // Age hold
   // ==========================================================================
-  // Ages are compared modulo 2^16, so AW acceptance stops while the youngest
-  // accepted age is HOLD_DISTANCE or more ahead of the oldest retried age.
-  // The tree shows a fresh retry a few cycles late, and the few AWs accepted
-  // meanwhile stay far inside the half range.
+  // The AW count is split into quarters of 2^14, and every pending request
+  // lies in the current quarter or the one before, so age bit 14 (the phase)
+  // tells the two apart. AWREADY is held when the next AW would open a
+  // quarter while a request of the quarter before the current one is
+  // pending. The edge flag covers an AW that reaches that count now.
 
-  localparam age_t HOLD_DISTANCE = age_t'(1) << (AGE_WIDTH - 2);
+  // The phase vectors lag the line records and read stages by a few cycles.
+  // A request missing from them was accepted within the last few AWs, so it
+  // lies in the current quarter and is not one that the hold waits for.
 
-  age_t accepted_age_q;
-  logic age_step;
-  age_t retry_distance;
-  logic age_hold_q;
-  logic age_hold_edge_q;
-  logic age_hold_d;
-  logic age_hold_edge_d;
+  localparam int unsigned PHASE_BIT = AGE_WIDTH - 2;
+
+  typedef logic [PHASE_BIT-1:0] quarter_pos_t;
+
+  localparam quarter_pos_t LAST_POS = '1;
+
+  age_t       accepted_age_q;
+  logic       age_step;
+  logic [1:0] pending_phase;
+  logic       previous_pending;
+  logic       at_last;
+  logic       at_last_but_one;
+  logic       at_last_but_two;
+  logic       age_hold_q;
+  logic       age_hold_edge_q;
+  logic       age_hold_d;
+  logic       age_hold_edge_d;
 
   // The accepted age steps by at most one, so bit 0 shows an AW
   assign age_step = accept_age_i[0] ^ accepted_age_q[0];
-  assign retry_distance = accepted_age_q - tree_age;
 
-  assign age_hold_d      = tree_valid && ((retry_distance >= HOLD_DISTANCE) ||
-                           (age_step && (retry_distance == HOLD_DISTANCE - age_t'(1))));
-  assign age_hold_edge_d = tree_valid &&
-                           (retry_distance == (HOLD_DISTANCE - age_t'(1) - age_t'(age_step)));
+  // Quarter position and phase from the registered count, off the AW path
+  assign at_last          = (accepted_age_q[PHASE_BIT-1:0] == LAST_POS);
+  assign at_last_but_one  = (accepted_age_q[PHASE_BIT-1:0] == LAST_POS - quarter_pos_t'(1));
+  assign at_last_but_two  = (accepted_age_q[PHASE_BIT-1:0] == LAST_POS - quarter_pos_t'(2));
+  assign pending_phase    = wr_age_phase_i | rd_age_phase_i;
+  assign previous_pending = pending_phase[!accepted_age_q[PHASE_BIT]];
+
+  assign age_hold_d       = previous_pending && (age_step ? at_last_but_one : at_last);
+  assign age_hold_edge_d  = previous_pending && (age_step ? at_last_but_two : at_last_but_one);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -163,6 +163,8 @@ module agl_iocb
   logic         seq_hold_edge;
   logic         age_hold;
   logic         age_hold_edge;
+  logic [1:0]   wr_age_phase;
+  logic [1:0]   rd_age_phase;
 
   // tracker and record pools
   logic         trk_avail;
@@ -454,6 +456,7 @@ module agl_iocb
     .timeout_tick_i      (cfg.timeout_tick),
     .err_valid_o         (err_valid[ERR_SRC_WRITE]),
     .err_o               (err[ERR_SRC_WRITE]),
+    .age_phase_o         (wr_age_phase),
     .idle_o              (records_idle)
   );
 
@@ -520,6 +523,7 @@ module agl_iocb
     .timeout_tick_i  (cfg.timeout_tick),
     .err_valid_o     (err_valid[ERR_SRC_READ]),
     .err_o           (err[ERR_SRC_READ]),
+    .age_phase_o     (rd_age_phase),
     .idle_o          (read_idle)
   );
 
@@ -575,6 +579,8 @@ module agl_iocb
     .dato_valid_i     (dato_valid),
     .dato_i           (dato),
     .accept_age_i     (order_stamp.age),
+    .wr_age_phase_i   (wr_age_phase),
+    .rd_age_phase_i   (rd_age_phase),
     .snp_valid_o      (snp_valid),
     .snp_ready_i      (snp_ready),
     .snp_o            (snp),
@@ -836,6 +842,77 @@ module agl_iocb
              rst_n)
   `AGL_COVER(c_quiesce_meets_ar, cfg.quiesce_next && !u_csr.quiesce_q && ar_handshake, clk_i,
              rst_n)
+  // Age quarters, checked from the full ages of the records, trackers and
+  // read stages rather than from the phase vectors. An AW that opens a
+  // quarter must find no pending request of the quarter two back. Writes
+  // not yet in a line record are left out, because at most a few AWs wait
+  // for their beats.
+  localparam int unsigned QUARTER_BIT = AGE_WIDTH - 2;
+
+  typedef logic [1:0] quarter_t;
+
+  age_t     ar_ages_q   [$];
+  age_t     beat_ages_q [$];
+  logic     quarter_open;
+  quarter_t stale_quarter;
+  logic     stale_found_q;
+
+  assign quarter_open  = aw_handshake && (order_stamp.age[QUARTER_BIT-1:0] == '0);
+  assign stale_quarter = order_stamp.age[AGE_WIDTH-1:QUARTER_BIT] - quarter_t'(2);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_ages_q.delete();
+      beat_ages_q.delete();
+      stale_found_q <= 1'b0;
+    end else begin
+      logic found;
+
+      found = 1'b0;
+      if (quarter_open) begin
+        for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
+          quarter_t quarter;
+          quarter = u_snoop.age_q[r][AGE_WIDTH-1:QUARTER_BIT];
+          found |= u_snoop.live_vec[r] && (quarter == stale_quarter);
+        end
+        for (int unsigned t = 0; t < RD_TRACKERS; t++) begin
+          quarter_t quarter;
+          quarter = u_read.u_track.age_q[t][AGE_WIDTH-1:QUARTER_BIT];
+          found |= (u_read.u_track.listed_q[t] || u_read.u_track.waiting_q[t]) &&
+              (quarter == stale_quarter);
+        end
+        found |= u_read.split_valid &&
+            (u_read.burst_age_q[AGE_WIDTH-1:QUARTER_BIT] == stale_quarter);
+        foreach (ar_ages_q[k]) begin
+          found |= (ar_ages_q[k][AGE_WIDTH-1:QUARTER_BIT] == stale_quarter);
+        end
+        foreach (beat_ages_q[k]) begin
+          found |= (beat_ages_q[k][AGE_WIDTH-1:QUARTER_BIT] == stale_quarter);
+        end
+      end
+      stale_found_q <= found;
+
+      // Reads from the AR handshake to the gate, beats from issue to R
+      if (u_read.gate_valid && u_read.gate_ready) begin
+        void'(ar_ages_q.pop_front());
+      end
+      if (ar_handshake) begin
+        ar_ages_q.push_back(order_stamp.age);
+      end
+      if (s_axi_rvalid_o && s_axi_rready_i) begin
+        void'(beat_ages_q.pop_front());
+      end
+      if (u_read.u_rob.issue) begin
+        beat_ages_q.push_back(u_read.u_track.age_q[u_read.u_rob.cur_q]);
+      end
+    end
+  end
+
+  `AGL_ASSERT(a_quarter_open_clean, !stale_found_q, clk_i, rst_n)
+  `AGL_ASSERT(a_age_hold_blocks, age_hold |=> !s_axi_awready_o, clk_i, rst_n)
+  `AGL_COVER(c_quarter_open_with_pending, quarter_open && (|(wr_age_phase | rd_age_phase)), clk_i,
+             rst_n)
+
   `AGL_COVER(c_quiesce_waits_for_inputs, u_csr.quiesce_held_q && !inputs_empty, clk_i, rst_n)
   `AGL_COVER(c_quiesce_ack_with_snoop, quiesce_ack_o && fab_rsps_valid_o, clk_i, rst_n)
 `endif
