@@ -429,42 +429,27 @@ module agl_rd_track
   // Age phases
   // ==========================================================================
   // A tracker holds its age until its line has left the ID list and its
-  // response, late or not, has come. Bit p is set while such a tracker has
-  // age bit 14 equal to p, registered in groups of PHASE_GROUP and again.
+  // response, late or not, has come.
 
-  localparam int unsigned PHASE_BIT    = AGE_WIDTH - 2;
-  localparam int unsigned PHASE_GROUP  = 16;
-  localparam int unsigned PHASE_GROUPS = (RD_TRACKERS + PHASE_GROUP - 1) / PHASE_GROUP;
+  localparam int unsigned PHASE_BIT = AGE_WIDTH - 2;
 
-  trk_vec_t                holding;
-  logic [PHASE_GROUPS-1:0] phase_group_d[2];
-  logic [PHASE_GROUPS-1:0] phase_group_q[2];
-  logic [             1:0] age_phase_q;
-
-  assign holding = listed_q | waiting_q;
+  logic [RD_TRACKERS-1:0] age_phase_vec;
 
   always_comb begin
-    phase_group_d[0] = '0;
-    phase_group_d[1] = '0;
-    for (int unsigned i = 0; i < RD_TRACKERS; i++) begin
-      if (holding[i]) begin
-        phase_group_d[age_q[i][PHASE_BIT]][i/PHASE_GROUP] = 1'b1;
-      end
+    for (int unsigned entry = 0; entry < RD_TRACKERS; entry++) begin
+      age_phase_vec[entry] = age_q[entry][PHASE_BIT];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_group_q[0] <= '0;
-      phase_group_q[1] <= '0;
-      age_phase_q      <= '0;
-    end else begin
-      phase_group_q <= phase_group_d;
-      age_phase_q   <= {|phase_group_q[1], |phase_group_q[0]};
-    end
-  end
-
-  assign age_phase_o = age_phase_q;
+  agl_age_phase #(
+      .ENTRIES(RD_TRACKERS)
+  ) u_age_phase (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .pending_i(listed_q | waiting_q),
+      .phase_i  (age_phase_vec),
+      .phase_o  (age_phase_o)
+  );
 
   // ==========================================================================
   // Assertions

@@ -791,39 +791,27 @@ module agl_snoop_hazard
   // ==========================================================================
   // Age phases
   // ==========================================================================
-  // Bit p is set while a live record has age bit 14 equal to p. The OR over
-  // the records is registered in groups of PHASE_GROUP and then once more.
+  // Bit p is set while a live record has age bit 14 equal to p
 
-  localparam int unsigned PHASE_BIT    = AGE_WIDTH - 2;
-  localparam int unsigned PHASE_GROUP  = 16;
-  localparam int unsigned PHASE_GROUPS = (LINE_RECORDS + PHASE_GROUP - 1) / PHASE_GROUP;
+  localparam int unsigned PHASE_BIT = AGE_WIDTH - 2;
 
-  logic [PHASE_GROUPS-1:0] phase_group_d[2];
-  logic [PHASE_GROUPS-1:0] phase_group_q[2];
-  logic [             1:0] age_phase_q;
+  logic [LINE_RECORDS-1:0] age_phase_vec;
 
   always_comb begin
-    phase_group_d[0] = '0;
-    phase_group_d[1] = '0;
-    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
-      if (live_vec[r]) begin
-        phase_group_d[age_q[r][PHASE_BIT]][r/PHASE_GROUP] = 1'b1;
-      end
+    for (int unsigned entry = 0; entry < LINE_RECORDS; entry++) begin
+      age_phase_vec[entry] = age_q[entry][PHASE_BIT];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_group_q[0] <= '0;
-      phase_group_q[1] <= '0;
-      age_phase_q      <= '0;
-    end else begin
-      phase_group_q <= phase_group_d;
-      age_phase_q   <= {|phase_group_q[1], |phase_group_q[0]};
-    end
-  end
-
-  assign age_phase_o = age_phase_q;
+  agl_age_phase #(
+      .ENTRIES(LINE_RECORDS)
+  ) u_age_phase (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .pending_i(live_vec),
+      .phase_i  (age_phase_vec),
+      .phase_o  (age_phase_o)
+  );
 
   // ==========================================================================
   // Idle
