@@ -112,11 +112,86 @@ class RawWriter:
 
 
 # ============================================================================
+# Pin writer
+# ============================================================================
+
+class PinWriter:
+    """Single-beat writes driven straight onto the AW and W pins, BREADY held high.
+
+    The environment steps the writer once per cycle. AWVALID stays high while
+    the feed has writes, so a long stream is offered back to back. The feed
+    gives (awid, addr, user, data, strb) tuples, or None when it has nothing.
+    """
+
+    def __init__(self, dut, feed):
+        self.dut = dut
+        self.feed = feed
+        self.offered = 0
+        self.accepted = 0
+        self.responses = 0
+        self.showing = False
+        self.beats = deque()
+        self.beat_shown = False
+
+        # Fields that no write of this writer changes
+        dut.s_axi_awlen.value = 0
+        dut.s_axi_awsize.value = 6
+        dut.s_axi_awburst.value = BURST_INCR
+        dut.s_axi_awlock.value = 0
+        dut.s_axi_awcache.value = 0b0011
+        dut.s_axi_awprot.value = 0b010
+        dut.s_axi_awqos.value = 0
+        dut.s_axi_awregion.value = 0
+        dut.s_axi_wlast.value = 1
+        dut.s_axi_awvalid.value = 0
+        dut.s_axi_wvalid.value = 0
+        dut.s_axi_bready.value = 1
+
+    def step(self, fire):
+        dut = self.dut
+        if fire & FIRE_AW:
+            self.showing = False
+            self.accepted += 1
+        if fire & FIRE_W:
+            self.beats.popleft()
+            self.beat_shown = False
+        if fire & FIRE_B:
+            self.responses += 1
+
+        # Next AW, its beat queued behind the beats already owed
+        if not self.showing:
+            write = self.feed()
+            if write is None:
+                dut.s_axi_awvalid.value = 0
+            else:
+                awid, addr, user, data, strb = write
+                dut.s_axi_awid.value = awid
+                dut.s_axi_awaddr.value = addr
+                dut.s_axi_awuser.value = user
+                dut.s_axi_awvalid.value = 1
+                self.beats.append((data, strb))
+                self.showing = True
+                self.offered += 1
+
+        if self.beats and not self.beat_shown:
+            data, strb = self.beats[0]
+            dut.s_axi_wdata.value = data
+            dut.s_axi_wstrb.value = strb
+            dut.s_axi_wvalid.value = 1
+            self.beat_shown = True
+        elif not self.beats and fire & FIRE_W:
+            dut.s_axi_wvalid.value = 0
+
+    def idle(self):
+        return not self.showing and self.responses == self.accepted
+
+
+# ============================================================================
 # Environment
 # ============================================================================
 
 class Env:
-    def __init__(self, dut, seed=1, home=None, writer="master", max_cycles=200_000):
+    def __init__(self, dut, seed=1, home=None, writer="master", max_cycles=200_000, feed=None):
         self.dut = dut
         self.axi_fire = dut.axi_fire
         self.seed = seed
@@ -128,6 +203,10 @@ class Env:
         self.home = HomeNode(dut, self.ref, home or HomeConfig(), seed, NODE_ID,
                              bool(self.merge_en), self.log)
         self.writer_kind = writer
+        self.feed = feed
+        self.pins = None
+        self.fire = 0
+        self.watchers = []
         self.max_cycles = max_cycles
         self.cycle = 0
         self.r_beats = 0
@@ -165,6 +244,11 @@ class Env:
             self.raw = RawWriter(write_bus, dut.clk, dut.rst_n)
             self.axi_write = None
             self.b_channel = self.raw.b_channel
+        elif self.writer_kind == "pins":
+            self.raw = None
+            self.axi_write = None
+            self.b_channel = None
+            self.pins = PinWriter(dut, self.feed)
         else:
             self.raw = None
             self.axi_write = AxiMasterWrite(write_bus, dut.clk, dut.rst_n, reset_active_level=False)
@@ -172,7 +256,8 @@ class Env:
         self.axi_read = AxiMasterRead(read_bus, dut.clk, dut.rst_n, reset_active_level=False)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk, seednum=self.seed)
         self.apb.log.setLevel(logging.WARNING)
-        self.b_channel.log.setLevel(logging.WARNING)
+        if self.b_channel is not None:
+            self.b_channel.log.setLevel(logging.WARNING)
         for channel in (self.axi_write, self.axi_read):
             if channel is not None:
                 channel.log.setLevel(logging.WARNING)
@@ -208,7 +293,12 @@ class Env:
             self.cycle += 1
             in_reset = not int(reset.value)
             if not in_reset:
+                self.fire = int(self.axi_fire.value)
                 self._monitor()
+                if self.pins is not None:
+                    self.pins.step(self.fire)
+                for watcher in self.watchers:
+                    watcher()
             self.home.step(self.cycle, self._home_in_reset(in_reset))
             if self.cycle > self.max_cycles:
                 msg = f"watchdog: test passed its limit of {self.max_cycles} cycles"
@@ -230,7 +320,7 @@ class Env:
         return bridge_in_reset
 
     def _monitor(self):
-        fire = int(self.axi_fire.value)
+        fire = self.fire
         if not fire:
             return
         dut = self.dut
@@ -302,7 +392,10 @@ class Env:
 
     # End of test
     def axi_idle(self):
-        writes_idle = self.raw.idle() if self.raw else self.axi_write.idle()
+        if self.pins is not None:
+            writes_idle = self.pins.idle()
+        else:
+            writes_idle = self.raw.idle() if self.raw else self.axi_write.idle()
         return writes_idle and self.axi_read.idle()
 
     async def drain(self, limit=20_000):
