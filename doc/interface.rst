@@ -1513,6 +1513,12 @@ test_read_waits_across_two_clears      a read stamped in a window waits at the g
 test_read_waits_across_sequence_wrap   a read with stamp T cannot leave the AR queue (read trackers full, RREADY low) while strict AWs follow   AWs up to number T+2^14 accepted, none after until the read leaves, the read returns OKAY
 test_long_open_window                  a strict write gets ``ERROR`` and its window, with first number F, stays open while strict AWs follow  AWs up to number F+2^14-1 accepted, none after until cycle m+4 of a clear in cycle m
 test_retry_waits_across_age_wrap       a read, then a strict write retried, credit grants withheld while 2^14+8 relaxed AWs follow, 3 retried 2^14 AWs accepted and none after, one more after the read's reissue, AW again within 10 cycles of each ``CRD_GRANT``, reissues in acceptance order
+test_age_hold_read_behind_strict       a read waits at the gate behind a strict write whose grant is withheld while 40,000 relaxed AWs        AW of age 32,768 held until the read's R beat and accepted within 12 cycles of it, the read reissued before the younger write
+                                       follow, the write of age 32,767 is retried, then the strict write is granted and the read retried
+test_age_hold_unanswered_write         a strict write is left unanswered while 40,000 relaxed AWs follow, then the write of age 32,767        AW of age 32,768 held until the strict write's ``COMP`` and accepted within 12 cycles of it, the strict write reissued first
+                                       and the strict write are retried in that order
+test_age_hold_chained_write            two relaxed writes to one line with the first ``COMP`` withheld, 40,000 relaxed AWs and a read of      AW of age 32,768 held until the second line's ``COMP`` and accepted within 12 cycles of it, the second line reissued before the read
+                                       age about 32,700 left unanswered, the read retried, the ``COMP`` sent and the second line retried
 test_fixed_write_then_read             FIXED write then a read                                                                                B SLVERR, the read completes
 test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change nothing
 test_reset_skew_credits                the peer leaves reset cycles before or after the bridge                                                every lane gets its full credits
@@ -1527,6 +1533,16 @@ test_quiesce_request_meets_valid       quiesce by pin or CTRL.QUIESCE 0 to 3 edg
 test_quiesce_ack_waits_for_inputs      an AW and an AR accepted as the request arrives, W beats and RREADY held back                          acknowledge only after the beats are taken and every line has drained
 test_aw_ready_with_w_held              eight 4-beat AWs back to back with WVALID low, then the W beats of one burst at a time                 three AWs accepted, each later AW at the edge that section 4.1 gives
 ====================================== ====================================================================================================== ========================================================================================
+
+The four tests of the age hold check AW acceptance in every cycle against a
+model of section 3.7 in the testbench. The model counts the AWs, gives every
+write and read its age and quarter, and ends each request at the port event
+that section 3.7 names. It fails an AW that opens a quarter while a request of
+the quarter before the current one is pending, and an AW held for 64 cycles or
+more that is accepted later than the 12th cycle after the last ending event.
+It also fails any run of more than 16 cycles with AWVALID high and AWREADY
+low that the hold does not allow, and a credited request that is not the
+oldest of the requests retried at least 16 cycles before its ``CRD_GRANT``.
 
 The tests below follow the counterexamples of section 12.5, one test each,
 with the events in the order of the trace.

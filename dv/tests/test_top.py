@@ -163,6 +163,8 @@ CASES += [("tb_review", name, "small", 63) for name in
 CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
           for build_name in ("small", "small_no_relaxed")]
 CASES += [("tb_faults", "test_retry_waits_across_age_wrap", "small", 63)]
+CASES += [("tb_age", name, "small", 64) for name in
+          ("test_age_hold_read_behind_strict", "test_age_hold_unanswered_write", "test_age_hold_chained_write")]
 
 # Dense fault mix: overlapping windows, clears under traffic, faults on shared lines. Seeds from
 # make regress: a quiesce acknowledged with a snoop in flight to a line whose CANCEL had left
