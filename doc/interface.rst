@@ -1512,7 +1512,7 @@ test_read_waits_across_two_windows     a read stamped in a window waits at the g
 test_read_waits_across_two_clears      a read stamped in a window waits at the gate while two windows open and clear                          SLVERR, and reads accepted after the last clear proceed
 test_read_waits_across_sequence_wrap   a read with stamp T cannot leave the AR queue (read trackers full, RREADY low) while strict AWs follow   AWs up to number T+2^14 accepted, none after until the read leaves, the read returns OKAY
 test_long_open_window                  a strict write gets ``ERROR`` and its window, with first number F, stays open while strict AWs follow  AWs up to number F+2^14-1 accepted, none after until cycle m+4 of a clear in cycle m
-test_retry_waits_across_age_wrap       a read, then a strict write retried, credit grants withheld while 2^14+8 relaxed AWs follow, 3 retried 2^14 AWs accepted and none after, one more after the read's reissue, AW again within 10 cycles of each ``CRD_GRANT``, reissues in acceptance order
+test_retry_waits_across_age_wrap       a read, then a strict write retried, credit grants withheld while 2^14+8 relaxed AWs follow            every AW accepted and none held by the age hold, each credit grant then reissues the oldest of the read, the head and three retried relaxed writes
 test_age_hold_read_behind_strict       a read waits at the gate behind a strict write whose grant is withheld while 40,000 relaxed AWs        AW of age 32,768 held until the read's R beat and accepted within 12 cycles of it, the read reissued before the younger write
                                        follow, the write of age 32,767 is retried, then the strict write is granted and the read retried
 test_age_hold_unanswered_write         a strict write is left unanswered while 40,000 relaxed AWs follow, then the write of age 32,767        AW of age 32,768 held until the strict write's ``COMP`` and accepted within 12 cycles of it, the strict write reissued first

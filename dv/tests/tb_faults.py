@@ -12,8 +12,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from cocotbext.axi import AxiBurstType
 
-from env import FIRE_AW, NODE_ID, Env
-from home import REQ_READ, RSPA_CRD_GRANT, RSPA_RETRY, HomeConfig, HomeNode
+from age_hold import QUARTER, AgeHoldModel, AgeHome
+from env import NODE_ID, Env
+from home import REQ_READ, HomeConfig
 from home_faults import (HELD, LOG_TYPE, READ_KINDS, WINDOW_KINDS, WRITE_KINDS, DenseHome, DenseRefModel,
                          MixHome, MixRefModel, clear_written, watch_clears)
 from refmodel import BURST_INCR, LINE_BYTES, RESP_OKAY, RESP_SLVERR
@@ -1212,74 +1213,32 @@ async def test_fault_mix_dense(dut):
 # Retry across the age range
 # ============================================================================
 
-# AWs accepted after a retried request's reference AW before AW is held (section 3.5, rule 6)
-AGE_HOLD = 1 << 14
-# Cycles from the CRD_GRANT on RSP.A until AWREADY may be high again
-HOLD_RELEASE = 10
+# Bulk AWs after the head, enough to pass the first quarter boundary of the AW count
+AGE_BULK = QUARTER
 RETRY_BASE = 0x0000_6000_0000
 AGE_BULK_BASE = 0x0001_4000_0000
 AGE_WINDOW = 48
 AGE_OFFERS = 8
-AGE_HELD_CYCLES = 400
+AGE_SETTLE_CYCLES = 400
 HEAD_ID = 0xF0
 READ_ID = 0x0F
 # Bulk AWs, counted after the head's AW, that the home also retries
-AGE_RETRIED = (100, 8_000, AGE_HOLD)
-
-
-class HeldCreditHome(HomeNode):
-    """Home whose credit grants wait until the test lets each one go."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.owed_grants = 0
-        self.retry_log = []
-        self.credit_log = []
-
-    def _retry(self, tag):
-        self.stats["retries"] += 1
-        self.owed_grants += 1
-        self.post("rspa", self.latency(self.cfg.retry_latency), ("rspa", RSPA_RETRY, tag),
-                  lambda: self.retry_log.append((self.now, tag)))
-
-    def release_credit(self):
-        check(self.owed_grants > 0, "credit grant released with no RETRY owed")
-        self.owed_grants -= 1
-
-        def sent():
-            self.crd_tokens += 1
-            self.credit_log.append(self.now)
-
-        self.post("rspa", 0, ("rspa", RSPA_CRD_GRANT, 0), sent)
-
-    def credited(self):
-        """Lines of credited requests, reads and writes, in arrival order."""
-        writes = [(cycle, addr) for cycle, addr, _, flag in self.request_log if flag]
-        reads = [(cycle, addr) for cycle, addr, _, _ in self.read_log]
-        return [addr for _, addr in sorted(writes + reads)]
+AGE_RETRIED = (100, 8_000, AGE_BULK)
 
 
 @cocotb.test()
 async def test_retry_waits_across_age_wrap(dut):
-    # Rule tested: section 3.5 rule 6, AW held 2^14 AWs after the oldest retried request, and
-    # reissue in acceptance order, reads and writes together, as the credit grants come
+    # Rule tested: section 3.7, requests of the current quarter never hold AW, so retried requests
+    # waiting for their credit grants let the AW count pass 2^14, and section 3.5 rule 6, each
+    # credit grant reissues the oldest retried request, reads and writes together
     config = HomeConfig(grant_latency=(2, 8), read_latency=(2, 8), comp_latency=(2, 8),
                         retry_latency=(2, 2))
     env = Env(dut, cocotb.RANDOM_SEED, config, writer="raw", max_cycles=80_000)
-    home = HeldCreditHome(dut, env.ref, config, env.seed, NODE_ID, bool(env.merge_en), env.log)
+    home = AgeHome(dut, env.ref, config, env.seed, NODE_ID, bool(env.merge_en), env.log)
     home.trace = env.trace
     env.home = home
     check(env.relaxed_en, "this test needs relaxed ordering")
-
-    aw_cycles = []
-    sample = env._monitor
-
-    def monitor():
-        sample()
-        if int(env.axi_fire.value) & FIRE_AW:
-            aw_cycles.append(env.cycle)
-
-    env._monitor = monitor
+    model = AgeHoldModel(env, home)
     await env.start()
     await env.until(lambda: int(dut.bridge_link_active.value), 50)
 
@@ -1293,89 +1252,63 @@ async def test_retry_waits_across_age_wrap(dut):
         return env.raw_write(awid, addr, 0, 6, BURST_INCR, env.beats_for(addr, 0, 6, BURST_INCR),
                              user=int(relaxed))
 
-    # A read accepted before any AW is retried, so 2^14 AWs in all may follow it
+    # A read accepted before any AW is retried, so its age is 0
     read_addr = RETRY_BASE + PAGE
-    config.retry_rate = 1.0
+    home.retry_next.add(line_of(read_addr))
     read = env.read_nowait(read_addr, LINE_BYTES, arid=READ_ID)
-    await env.until(lambda: home.retry_log, 200)
-    config.retry_rate = 0.0
+    await env.until(lambda: home.retries, 200)
+    read_request = model.request("read", line_of(read_addr))
+    check(read_request.age == 0, f"{read_request} accepted before any AW")
 
     # The strict head is retried next
-    head_line = line_of(RETRY_BASE)
-    retried_lines = [line_of(read_addr), head_line] + [line_of(bulk_addr(position))
-                                                       for position in AGE_RETRIED]
-    config.retry_lines = set(retried_lines[1:])
+    home.retry_next.update(line_of(addr) for addr in [RETRY_BASE] + [bulk_addr(position)
+                                                                   for position in AGE_RETRIED])
     head = write(HEAD_ID, RETRY_BASE, relaxed=False)
-    await env.until(lambda: len(home.retry_log) == 2, 200)
-    env.log.info("read RETRY in cycle %d, head RETRY in cycle %d", home.retry_log[0][0],
-                 home.retry_log[1][0])
+    await env.until(lambda: len(home.retries) == 2, 200)
+    env.log.info("read RETRY in cycle %d, head RETRY in cycle %d", home.retries[0][0], home.retries[1][0])
 
     # Relaxed single-line AWs, each retried one on an ID of its own so that no B waits behind it
     pending = deque()
     retried = {}
     offered = []
-    for position in range(1, AGE_HOLD + AGE_OFFERS + 1):
-        if position < AGE_HOLD:
+    for position in range(1, AGE_BULK + AGE_OFFERS + 1):
+        if position < AGE_BULK:
             while len(pending) >= AGE_WINDOW:
                 resp = await pending.popleft().wait()
                 check(resp == RESP_OKAY, f"bulk write: BRESP {resp}")
         if position in AGE_RETRIED:
             retried[position] = write(HEAD_ID + 1 + AGE_RETRIED.index(position), bulk_addr(position), True)
-        elif position < AGE_HOLD:
+        elif position < AGE_BULK:
             pending.append(write(position % 8, bulk_addr(position), True))
         else:
             offered.append(write(position % 8, bulk_addr(position), True))
     while pending:
         resp = await pending.popleft().wait()
         check(resp == RESP_OKAY, f"bulk write: BRESP {resp}")
-    await env.until(lambda: len(home.retry_log) >= len(retried_lines) - 1, 200)
-    await env.wait_cycles(AGE_HELD_CYCLES)
 
-    # The head's AW and the bulk AWs up to 2^14 AWs in all are accepted, and no AW after them
-    check(len(aw_cycles) == AGE_HOLD,
-          f"{len(aw_cycles)} AWs accepted while the read waited for its credit grant, "
-          f"the hold must stop them at {AGE_HOLD}")
-    check(not home.credited(), f"credited requests for lines {home.credited()} before any credit grant")
-    env.log.info("AW held after %d AWs, the last in cycle %d", len(aw_cycles), aw_cycles[-1])
+    # Every AW is accepted with the credit grants withheld, past 2^14 and without a hold
+    total = 1 + AGE_BULK + AGE_OFFERS
+    await env.until(lambda: model.count == total, 2_000)
+    await env.until(lambda: len(home.retries) == 2 + len(AGE_RETRIED), 200)
+    await env.wait_cycles(AGE_SETTLE_CYCLES)
+    check(not model.holds, f"AW held with only requests of the current quarter pending: {model.holds}")
+    check(not home.credited, f"credited requests {home.credited} before any credit grant")
+    env.log.info("%d AWs accepted with %d requests waiting for credit grants, longest AWREADY-low run %d cycles",
+                 model.count, len(model.retried), model.longest_stall)
 
-    async def release(accepted):
-        """One credit grant, then the cycle in which the next AW was accepted."""
-        sent = len(home.credit_log)
+    # Each credit grant reissues the oldest retried request: the read, the head, then the bulk writes
+    expected = [read_request, model.request("write", line_of(RETRY_BASE))]
+    expected += [model.request("write", line_of(bulk_addr(position))) for position in AGE_RETRIED]
+    check([request.age for request in expected] == [0, 1] + [position + 1 for position in AGE_RETRIED],
+          f"retried requests {expected}")
+    for count, request in enumerate(expected):
         home.release_credit()
-        await env.until(lambda: len(home.credit_log) > sent, 50)
-        granted = home.credit_log[sent]
-        await env.until(lambda: len(aw_cycles) > accepted, 200)
-
-        # The home logs the cycle in which it drives, and the monitor the edge that ends a cycle
-        resumed = aw_cycles[accepted] - 1
-        env.log.info("CRD_GRANT in cycle %d, AW %d accepted in cycle %d", granted, accepted + 1, resumed)
-        check(resumed <= granted + HOLD_RELEASE,
-              f"AW resumed in cycle {resumed}, more than {HOLD_RELEASE} cycles after the CRD_GRANT "
-              f"in cycle {granted}")
-
-    # The first credit grant reissues the read. The head is now the oldest, one AW older than the
-    # read's reference, so exactly one more AW is accepted.
-    await release(AGE_HOLD)
-    await env.wait_cycles(AGE_HELD_CYCLES)
-    check(home.credited() == retried_lines[:1],
-          f"credited requests for lines {[hex(addr) for addr in home.credited()]} after the first "
-          f"credit grant, expected the read of line {retried_lines[0]:#x}")
-    check(len(aw_cycles) == AGE_HOLD + 1,
-          f"{len(aw_cycles)} AWs accepted while the head waited, the hold must stop them at "
-          f"{AGE_HOLD + 1}")
-
-    # The second reissues the head and ends the hold
-    await release(AGE_HOLD + 1)
-
-    # The younger retried writes are reissued after the head, oldest first
-    await env.until(lambda: len(home.retry_log) == len(retried_lines), 200)
-    for _ in AGE_RETRIED:
-        home.release_credit()
-    await env.until(lambda: len(home.credited()) == len(retried_lines), 500)
-    credited = home.credited()
-    check(credited == retried_lines,
-          f"credited requests for lines {[hex(addr) for addr in credited]}, expected "
-          f"{[hex(addr) for addr in retried_lines]}")
+        await env.until(lambda: len(model.reissues) > count, 200)
+        check(model.reissues[count] is request,
+              f"credit grant {count + 1} reissued {model.reissues[count]}, expected {request}")
+        await env.wait_cycles(AGE_SETTLE_CYCLES)
+        check(len(model.reissues) == count + 1,
+              f"{len(model.reissues)} requests reissued for {count + 1} credit grants")
 
     # Every transfer completes, and the reference model checks the data
     await read.wait()
@@ -1386,5 +1319,6 @@ async def test_retry_waits_across_age_wrap(dut):
         check(resp == RESP_OKAY, f"retried write {position}: BRESP {resp}")
     for event in offered:
         resp = await event.wait()
-        check(resp == RESP_OKAY, f"held write: BRESP {resp}")
+        check(resp == RESP_OKAY, f"offered write: BRESP {resp}")
     await env.finish()
+    model.final_check()

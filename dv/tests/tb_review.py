@@ -9,6 +9,7 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from age_hold import QUARTER
 from env import FIRE_AW, FIRE_R
 from home import REQ_READ, RSPA_ERROR
 from home_faults import MixRefModel, clear_written, watch_clears
@@ -741,8 +742,8 @@ RELEASE_AFTER_CLEAR = 4
 AW_STAGE = 2
 W_STAGE = 2
 
-# A retried request holds AW only once this many AWs have been accepted after its own
-RETRY_HOLD_AWS = 1 << 14
+# The age hold can hold only the AW that would open the third quarter or a later one
+AGE_HOLD_FIRST = 2 * QUARTER - 1
 
 # Cycles of port trace logged before the first flagged cycle
 TRACE_BEFORE = 5
@@ -997,7 +998,7 @@ class AwProbe:
         aw_least = stage_count(earliest_edges, latest=False)
         aw_most = stage_count(latest_edges, latest=True)
 
-        # AWREADY low only for a full input stage, no B slot, quiesce, the sequence hold or the retry hold
+        # AWREADY low only for a full input stage, no B slot, quiesce, the sequence hold or the age hold
         result = AwRoom(stalls=[], excused=Counter(), overfull=overfull, clashes=clashes, w_room=w_room,
                         aw_least=aw_least, aw_most=aw_most,
                         beats_least={cycle: beats_before[cycle] - most_taken[cycle - first] for cycle in cycles},
@@ -1018,8 +1019,8 @@ class AwProbe:
                 result.excused["quiesce"] += 1
             elif port.strict >= below:
                 result.excused["sequence hold"] += 1
-            elif aw_before[cycle] >= RETRY_HOLD_AWS:
-                result.excused["retry hold"] += 1
+            elif aw_before[cycle] >= AGE_HOLD_FIRST and aw_before[cycle] % QUARTER == QUARTER - 1:
+                result.excused["age hold"] += 1
             else:
                 result.stalls.append(cycle)
         return result
@@ -1154,7 +1155,7 @@ async def test_long_open_window(dut):
 @cocotb.test()
 async def test_aw_ready_with_room_in_window(dut):
     # Rule tested: AWREADY is low only while the AW input stage holds two AWs, no B slot is free,
-    # quiesce holds AW, or the sequence or retry hold applies, and never high with two AWs there.
+    # quiesce holds AW, or the sequence or age hold applies, and never high with two AWs there.
     # Inside an open window every strict line sends a request and a CANCEL on REQ.W, so the write
     # side runs short of lines, the walker stops taking beats and the W input stage fills. The
     # ports bound the beats the walker has taken, and through them the AWs left in the input stage.
