@@ -165,6 +165,8 @@ CASES += [("tb_head", "test_head_merge_snoop", build_name, 56)
 CASES += [("tb_faults", "test_retry_waits_across_age_wrap", "small", 63)]
 CASES += [("tb_phantom", "test_grant_with_phantom_shared_copy", build_name, 64)
           for build_name in ("small", "small_no_merge")]
+CASES += [("tb_resources", "test_resource_limit_random_retries", build_name, seed)
+          for build_name, seed in (("small", 81), ("small_no_merge", 82), ("small", 83))]
 
 # Dense fault mix: overlapping windows, clears under traffic, faults on shared lines. Seeds from
 # make regress: a quiesce acknowledged with a snoop in flight to a line whose CANCEL had left
