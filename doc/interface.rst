@@ -1511,6 +1511,7 @@ test_snoop_same_cycle_as_grant         snoop a line in the cycle its grant arriv
 test_snoop_rsps_starved                hold RSP.S credits at zero during a snoop that cancels, while the re-request is sent                   the home model sees no request before ``CANCELLED``, one owner
 test_snoop_meets_queued_cancel         containment cancels a granted line while REQ.W credits are zero, then snoop it                         one ``CANCELLED``, no ``CANCEL`` sent
 test_head_retry_resource_reclaim       two home resources, head retried while younger strict writes hold both                                 the home reclaims by snoop, both streams drain
+test_resource_limit_random_retries     strict, relaxed, partial and chained writes, reads on six IDs, random ``RETRY``, 2 then 4 resources    commit order, memory, reads, B and R, every credit grant spent once, none left reserved
 test_read_same_line_races_commit       home delays DAT.O while a read of the same line arrives after the strict write committed               read data includes the write
 test_phantom_dirty_lines_random        phantom agents hold lines modified, random grants and snoops                                           final memory and reads match the model
 test_two_bridge_random                 two bridges write strict data and flag pairs and relaxed lines to eight lines, with retries and snoops each bridge's order at the home, final memory, reads, no hang
