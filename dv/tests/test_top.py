@@ -167,6 +167,8 @@ CASES += [("tb_phantom", "test_grant_with_phantom_shared_copy", build_name, 64)
           for build_name in ("small", "small_no_merge")]
 CASES += [("tb_age", name, "small", 64) for name in
           ("test_age_hold_read_behind_strict", "test_age_hold_unanswered_write", "test_age_hold_chained_write")]
+CASES += [("tb_resources", "test_resource_limit_random_retries", build_name, seed)
+          for build_name, seed in (("small", 81), ("small_no_merge", 82), ("small", 83))]
 
 # Dense fault mix: overlapping windows, clears under traffic, faults on shared lines. Seeds from
 # make regress: a quiesce acknowledged with a snoop in flight to a line whose CANCEL had left
