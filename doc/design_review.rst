@@ -70,7 +70,7 @@ No. Case                                                                        
 25  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires.                                                                        medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts.                                                                                                               test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth and make synth-reduced
 26  A read is ordered but cannot leave the AR queue (read trackers full, RREADY low) while more than 32,768 strict AWs are accepted and committed. Compared modulo 2^16, the committed sequence then looks older than the stamp, the read is judged unordered again, a later window can fail it, and a_gate_ordered fires.           high     AWREADY is held while the accepted strict sequence is 2^14 or more ahead of the stamp of the oldest read in the AR queue (section 5.1 of the interface specification). The read engine flags the sequence one strict AW short of the hold, so the AW that reaches the limit still sets the next AWREADY. A held AW waits only for reads behind accepted strict AWs.   test_read_waits_across_sequence_wrap, assertions a_stamp_distance, a_commit_stamp_distance and a_aw_seq_hold
 27  A containment window stays open while more than 32,768 strict AWs are accepted and fail. A later strict line then compares below the window's first number and commits OKAY while the window is open, and a read stamped above that number is answered from the fabric.                                                          high     The same hold also counts an open window's first number minus one, so at most 2^14 strict AWs enter a window before it is cleared. A closed window's numbers stay within 2^14+1 of the stamps they meet, because the window was bounded while it was open.                                                                                                            test_long_open_window, assertion a_window_distance
-28  A write is retried, and its credit grant comes only after more than 32,768 AWs, most of them relaxed, have been accepted. A request retried meanwhile then compares modulo 2^16 as older than the write, and the bridge reissues it first, against rule 6 of the fabric protocol.                                                medium   AWREADY is held where the next AW would open a new quarter of the AW count (2^14 AWs) while a request whose age lies in the quarter before is pending (section 3.7 of the interface specification). Every age that rule 6 compares then lies less than 2^15 behind the count. Requests that wait without a retry, behind a slow grant or completion, are bounded too. test_retry_waits_across_age_wrap, test_age_hold_read_in_queue, test_age_hold_unanswered_request, test_age_hold_chain_second_line, assertion a_retry_age_span
+28  A write is retried, and its credit grant comes only after more than 32,768 AWs, most of them relaxed, have been accepted. A request retried meanwhile then compares modulo 2^16 as older than the write, and the bridge reissues it first, against rule 6 of the fabric protocol.                                                medium   AWREADY is held where the next AW would open a new quarter of the AW count (2^14 AWs) while a request whose age lies in the quarter before is pending (section 3.7 of the interface specification). Every age that rule 6 compares then lies less than 2^15 behind the count. Requests that wait without a retry, behind a slow grant or completion, are bounded too. test_retry_waits_across_age_wrap, test_age_hold_read_behind_strict, test_age_hold_unanswered_write, test_age_hold_chained_write, assertion a_retry_age_span
 === ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== =========================================================================================================================================================================================================================================================================================================
 
 4. Review of the Changes

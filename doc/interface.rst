@@ -530,10 +530,11 @@ AWREADY is low in cycle n+1 when the count after cycle n is 2^14 k - 1 for
 some k, so that the next AW would open a new quarter, and a request whose age
 lies in the quarter before the current one is pending. The hold comes on top
 of the other conditions that hold AWREADY low and applies to AWs of both
-classes. A request stops holding AWREADY from the 12th cycle after the port
-event that ends it. That event is the ``COMP``, ``ERROR``, ``RETRY`` or late
-response arriving, the ``CANCEL`` or ``SNP_RSP`` leaving, or the R beat being
-taken. A write line that retires without fabric traffic ends when it retires
+classes. A request counts as pending in the cycle of the port event that
+ends it, and stops holding AWREADY from the 12th cycle after that event. The
+event is the ``COMP``, the ``ERROR``, the ``RETRY`` that passes RETRY_LIMIT or
+the late response arriving, the ``CANCEL`` or ``SNP_RSP`` leaving, or the
+last R beat being taken. A write line that retires without fabric traffic ends when it retires
 (section 4.3) and the previous line to the same address has ended.
 
 For example, with one read of age 5 pending, the AWs of ages 6 to 32,767 are

@@ -3,7 +3,7 @@
 # ============================================================================
 
 # Long runs start first, so that no worker is left with one at the end
-LONG_FIRST = ("throughput", "-default-", "random", "test_units.py")
+LONG_FIRST = ("throughput", "-default-", "random", "tb_age", "age_wrap", "test_units.py")
 
 
 def rank(item):
