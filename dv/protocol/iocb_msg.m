@@ -25,6 +25,7 @@ const
   TIMEOUTS : 0;   -- timeouts
   SPURIOUS : 0;   -- RETRY with a resource free
   POISON   : 0;   -- poisoned line at the home
+  COMPERR  : 0;   -- COMP with error
   FAULTS   : 1;   -- faults of the enabled kinds per run
   RDSHORT  : 0;   -- a read needs a free grant resource
   CLEARS   : 0;   -- containment clears per run
@@ -54,7 +55,7 @@ type
   MsgT : enum {
     M_GFULL, M_GPART, M_CANCEL, M_CRDRET, M_READ,
     M_GRANT, M_GDATA, M_RETRY, M_ERROR, M_CRDGRANT, M_SNP,
-    M_COMP, M_RDATA, M_COMMIT, M_RELEASED, M_CANCELLED
+    M_COMP, M_COMPERR, M_RDATA, M_COMMIT, M_RELEASED, M_CANCELLED
   };
 
   Msg : record
@@ -160,6 +161,7 @@ var
 
   -- ghosts
   anyfail  : boolean;
+  outfault : boolean;   -- ERROR, RETRY or a timeout seen
   wapplied : array [Bid] of array [Sid] of boolean;
   wsent    : array [Bid] of array [Sid] of boolean;
   wtime    : array [Sid] of Ver;   -- bridge 0, kept while a read is open
@@ -543,7 +545,7 @@ begin
   undefine wtime;
   freeres := NRES;
   reserved := 0;
-  if ERRORS + TIMEOUTS + SPURIOUS + POISON > 0 then
+  if ERRORS + TIMEOUTS + SPURIOUS + POISON + COMPERR > 0 then
     faultbud := FAULTS;
   else
     faultbud := 0;
@@ -551,6 +553,9 @@ begin
   clrbud := CLEARS;
   phbud := PHANTOM;
   anyfail := false;
+
+  -- Stays true where COMP errors are off, so the other runs keep their states.
+  outfault := COMPERR = 0;
 end;
 
 -- ============================================================================
@@ -803,6 +808,7 @@ ruleset b : Bid; s : Sid do
   begin
     faultbud := faultbud - 1;
     anyfail := true;
+    outfault := true;
     br[b].rec[s].st := R_ORPH_REQ;
     if br[b].rec[s].live then
       br[b].rec[s].failed := true;
@@ -815,6 +821,7 @@ ruleset b : Bid; s : Sid do
   begin
     faultbud := faultbud - 1;
     anyfail := true;
+    outfault := true;
     br[b].rec[s].st := R_ORPH_COMP;
   end;
 endruleset;
@@ -826,6 +833,7 @@ ruleset b : Bid; k : Rid do
   begin
     faultbud := faultbud - 1;
     anyfail := true;
+    outfault := true;
     br[b].rq[k].st := D_ORPH;
   end;
 endruleset;
@@ -970,6 +978,7 @@ ruleset b : Bid do
     endif;
   end;
 
+  -- A COMP with error leaves its line committed, so it opens no window.
   rule "receive RSP.C"
     br[b].rspc.n > 0
   ==>
@@ -1040,6 +1049,7 @@ ruleset b : Bid do
       HomeGrant(b, m.tag, m.line, m.t = M_GPART);
     else
       owed[b] := owed[b] + 1;
+      outfault := true;
       Push(br[b].hq, M_RETRY, m.tag, m.line, false, 0);
     endif;
   end;
@@ -1057,6 +1067,7 @@ ruleset b : Bid do
     m := br[b].reqw.m[0];
     Pop(br[b].reqw);
     owed[b] := owed[b] + 1;
+    outfault := true;
     Push(br[b].hq, M_RETRY, m.tag, m.line, false, 0);
   end;
 
@@ -1071,6 +1082,7 @@ ruleset b : Bid do
     m := br[b].reqw.m[0];
     Pop(br[b].reqw);
     faultbud := faultbud - 1;
+    outfault := true;
     Push(br[b].hq, M_ERROR, m.tag, m.line, false, 0);
   end;
 
@@ -1125,6 +1137,7 @@ ruleset b : Bid do
     m := br[b].reqr.m[0];
     Pop(br[b].reqr);
     owed[b] := owed[b] + 1;
+    outfault := true;
     Push(br[b].hq, M_RETRY, m.tag, m.line, false, 0);
   end;
 
@@ -1139,6 +1152,7 @@ ruleset b : Bid do
     m := br[b].reqr.m[0];
     Pop(br[b].reqr);
     owed[b] := owed[b] + 1;
+    outfault := true;
     Push(br[b].hq, M_RETRY, m.tag, m.line, false, 0);
   end;
 
@@ -1183,7 +1197,7 @@ endruleset;
 -- Home: DAT.O and RSP.S, always sunk
 -- ============================================================================
 
-procedure ApplyCommit(b : Bid; m : Msg);
+procedure ApplyCommit(b : Bid; m : Msg; t : MsgT);
 var s : Sid;
 begin
   s := m.tag;
@@ -1215,7 +1229,7 @@ begin
     wtime[s] := latest[m.line];
   endif;
   EndGrant(m.line);
-  Push(br[b].rspc, M_COMP, s, m.line, false, 0);
+  Push(br[b].rspc, t, s, m.line, false, 0);
 end;
 
 ruleset b : Bid do
@@ -1226,7 +1240,18 @@ ruleset b : Bid do
   begin
     m := br[b].dato.m[0];
     Pop(br[b].dato);
-    ApplyCommit(b, m);
+    ApplyCommit(b, m, M_COMP);
+  end;
+
+  rule "home commit with error"
+    br[b].dato.n > 0 & Room(br[b].rspc) & COMPERR = 1 & faultbud > 0
+  ==>
+  var m : Msg;
+  begin
+    faultbud := faultbud - 1;
+    m := br[b].dato.m[0];
+    Pop(br[b].dato);
+    ApplyCommit(b, m, M_COMPERR);
   end;
 
   rule "home snoop response"
@@ -1350,6 +1375,10 @@ invariant "exactly-once commit without errors"
        s < br[b].issued -> wapplied[b][s]
      endforall endforall;
 
+-- only ERROR, RETRY or a timeout fails a line
+invariant "no failure without ERROR, RETRY or a timeout"
+  anyfail -> outfault;
+
 -- AR hold needs no later write
 invariant "AR hold waits on no later write"
   forall b : Bid do forall k : Rid do
@@ -1468,3 +1497,34 @@ cover "phantom wants a line of a failed write"
 cover "poisoned read data"
   READS = 0 | POISON = 0
   | exists b : Bid do br[b].dati.n > 0 & br[b].dati.m[0].poison endexists;
+
+cover "read after a clear meets a modified phantom copy"
+  READS = 0 | PHANTOM = 0 | CLEARS = 0
+  | (br[0].reqr.n > 0 & pst[br[0].reqr.m[0].line] = P_M & br[0].nwin > 0 & !br[0].wopen);
+
+cover "read in a window while a phantom holds line 0 modified"
+  READS = 0 | PHANTOM = 0 | ERRORS + TIMEOUTS = 0
+  | (br[0].rq[0].st = D_GATE & br[0].rq[0].line = 0 & pst[0] = P_M
+     & br[0].cseq >= br[0].rq[0].stamp & ReadContained(0, 0));
+
+cover "COMP with error"
+  COMPERR = 0
+  | exists b : Bid do br[b].rspc.n > 0 & br[b].rspc.m[0].t = M_COMPERR endexists;
+
+cover "late COMP with error ends an orphan"
+  COMPERR = 0 | TIMEOUTS = 0 | FAULTS < 2
+  | exists b : Bid do
+      br[b].rspc.n > 0 & br[b].rspc.m[0].t = M_COMPERR
+      & br[b].rec[br[b].rspc.m[0].tag].st = R_ORPH_COMP
+    endexists;
+
+cover "two reads of the last line"
+  READS < 2 | RDLAST = 0
+  | forall k : Rid do
+      br[0].rq[k].st != D_NONE & br[0].rq[k].st != D_DONE & br[0].rq[k].line = NL-1
+    endforall;
+
+cover "read of the last line waits behind a read of line 0"
+  READS < 2 | RDLAST = 0
+  | (br[0].rq[0].st = D_GATE & br[0].rq[0].line = 0
+     & br[0].rq[1].st = D_GATE & br[0].rq[1].line = NL-1);
