@@ -23,6 +23,9 @@ bugs=(
   "clear_wait  msg_contain  @      br[b].pending := true;@      AdvanceEpoch(b);"
   "prev_window msg_contain  @      return g.prevfirst <= r.stamp;@      return LatestOpen(b) & g.wfirst[g.nwin - 1] <= r.stamp;"
   "merge_clear msg_three    @  if !br[b].pending then@  if true then"
+  "phantom_ar  msg_phclear  @  return br[b].seen | br[b].pending;@  return br[b].pending;"
+  "comp_window msg_comperr  @    s := br[b].rspc.m[0].tag;@    s := br[b].rspc.m[0].tag; if br[b].rspc.m[0].t = M_COMPERR then OpenWindow(b); endif;"
+  "read_grant  msg_twolast  @    br[b].reqr.n > 0 & !Busy(br[b].reqr.m[0].line) & Room(br[b].dati)@    br[b].reqr.n > 0 & !Busy(0) & Room(br[b].dati)"
 )
 
 # ============================================================================
