@@ -1528,3 +1528,10 @@ cover "read of the last line waits behind a read of line 0"
   READS < 2 | RDLAST = 0
   | (br[0].rq[0].st = D_GATE & br[0].rq[0].line = 0
      & br[0].rq[1].st = D_GATE & br[0].rq[1].line = NL-1);
+
+cover "relaxed line failed and three windows opened"
+  RELAXED = 0 | CLEARS < 3
+  | (br[0].nwin = 3
+     & exists s : Sid do
+         br[0].rec[s].st != R_FREE & !br[0].rec[s].strict & br[0].rec[s].failed
+       endexists);
