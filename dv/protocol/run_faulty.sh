@@ -26,6 +26,8 @@ bugs=(
   "phantom_ar  msg_phclear  @  return br[b].seen | br[b].pending;@  return br[b].pending;"
   "comp_window msg_comperr  @    s := br[b].rspc.m[0].tag;@    s := br[b].rspc.m[0].tag; if br[b].rspc.m[0].t = M_COMPERR then OpenWindow(b); endif;"
   "read_grant  msg_twolast  @    br[b].reqr.n > 0 & !Busy(br[b].reqr.m[0].line) & Room(br[b].dati)@    br[b].reqr.n > 0 & !Busy(0) & Room(br[b].dati)"
+  "orphan_end  msg_phtread  @    br[b].rec[s].st := R_ORPH_REQ;@    br[b].rec[s].st := R_WAITPRED;"
+  "three_relax msg_threerlx @  if !br[b].pending then@  if true then"
 )
 
 # ============================================================================
