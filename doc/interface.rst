@@ -1177,11 +1177,15 @@ and DAT.O are separate queues with no order between them. SNP and RSP.A (with
 ``GRANT_DATA``) from the home to one bridge share one ordered queue, which is
 the order that rule 3 needs. A message that its receiver does not expect in
 its current state is an error. The home follows section 3.6, and a phantom
-agent can read or write a line through it. Reads leave the AR queue of a
-bridge in acceptance order, and each read has its own tracker tag. As in the
-bridge, each read carries a 1-bit read epoch, and the gate keeps the first
-numbers of two windows, one for each epoch. It judges a read by the rule of
-section 8.3 and holds AR acceptance as section 8.3 requires.
+agent can read or write a line through it. The home can answer a ``COMMIT``
+with ``COMP`` with error, which ends the record as ``COMP`` does. Section 8.1
+counts that line as committed, and none of the failures that open a window in
+section 8.3 is a ``COMP``, so the bridge opens no window for it. Reads leave
+the AR queue of a bridge in acceptance order, and each read has its own
+tracker tag. As in the bridge, each read carries a 1-bit read epoch, and the
+gate keeps the first numbers of two windows, one for each epoch. It judges a
+read by the rule of section 8.3 and holds AR acceptance as section 8.3
+requires.
 
 The model checks the properties below in every reachable state. It also
 checks that no state other than the drained state is without a next step, and
@@ -1207,7 +1211,11 @@ deadlock and livelock.
   for is answered by containment or has its stamp at or below the committed
   strict sequence, so the hold ends without any later write.
 * Without any error every write commits exactly once, and every record,
-  credit grant and home resource is returned.
+  credit grant and home resource is returned. A ``COMP`` with error does not
+  count as an error here.
+* No line or read fails unless the home has sent ``ERROR`` or ``RETRY`` or a
+  wait has timed out. This is checked only where ``COMP`` with error can
+  occur, to keep the state counts of the other configurations.
 
 The two containment checks of a read use their own record of clears and
 window openings, not the epochs and first numbers that the gate uses. Each
@@ -1215,14 +1223,14 @@ configuration also has cover points for its events, and a run in which an
 enabled event is never reached fails.
 
 One configuration with every event ran past five minutes, so the model is
-checked in the fourteen configurations below. Each configuration enables a
+checked in the nineteen configurations below. Each configuration enables a
 subset of the events at the smallest size at which its requests collide.
 The first write of bridge 0 goes to line 0 and that of bridge 1 to line 0 or
 1. Later writes may go to any line.
 
-============ ===== ========= ======= ===== ==================================================================================================================================================
+============ ===== ========= ======= ===== ============================================================================================================================================================================
 Run          Lines Resources Writes  DAT.O Events
-============ ===== ========= ======= ===== ==================================================================================================================================================
+============ ===== ========= ======= ===== ============================================================================================================================================================================
 msg_snoop    2     4         2 and 2 2     phantom read or write, relaxed or partial second write of bridge 0, snoops, cancel and head protection
 msg_retry    3     2         2 and 2 1     retries for lack of a resource, credit grants, home reclaim, retry limit, one ``ERROR`` and containment
 msg_fault    2     4         2 and 1 1     one ``ERROR``, timeout or ``RETRY`` with a resource free, late responses, containment and one clear, one read, relaxed second write of bridge 0
@@ -1237,7 +1245,12 @@ msg_phtime   2     4         2 and 2 2     phantom read or write, relaxed or par
 msg_tworelax 2     4         2 and 0 1     two reads of bridge 0 from line 0, relaxed or partial second write of bridge 0, two ``ERROR`` messages, two containment windows and two clears, the AR hold
 msg_three    2     4         3 and 0 1     two reads of bridge 0 from line 0, three ``ERROR`` messages, three containment windows and three clears, a clear during the AR hold, a read accepted in the cycle of a clear
 msg_rdpoison 2     4         2 and 1 1     one read of bridge 0, relaxed or partial second write of bridge 0 merged over ``GRANT_DATA``, a poisoned home copy and poisoned ``READ_DATA``
-============ ===== ========= ======= ===== ==================================================================================================================================================
+msg_phclear  2     4         2 and 1 1     one read of bridge 0 while a phantom reads or writes line 0, relaxed second write of bridge 0, one ``ERROR``, containment and one clear
+msg_comperr  2     4         2 and 1 1     one read of bridge 0, relaxed or partial second write of bridge 0, two faults of ``COMP`` with error or timeout, late responses, containment
+msg_twolast  2     4         2 and 0 1     two reads of bridge 0 from line 0 or the last line, relaxed or partial second write of bridge 0, two ``ERROR`` messages, two windows and two clears
+msg_phtread  2     4         2 and 1 1     one read of bridge 0 while a phantom reads or writes line 0, relaxed second write of bridge 0, one timeout, late responses, containment and one clear
+msg_threerlx 2     4         3 and 0 1     two reads of bridge 0 from line 0, relaxed second write of bridge 0, three ``ERROR`` messages, three windows and three clears, a clear during the AR hold
+============ ===== ========= ======= ===== ============================================================================================================================================================================
 
 The columns give the lines, the home grant resources, the writes of bridge 0
 and of bridge 1, and the depth of DAT.O. Every other lane holds one message.
@@ -1248,22 +1261,24 @@ for its data, so the home answers a ``READ`` that is not credited with
 write request. In msg_partfail the home copy of a line may turn poisoned once,
 while no grant of the line is live. In msg_tworead the second read is accepted
 only after the first, and it can wait at the gate behind the first across
-both clears. The properties apply as listed below.
+both clears. In msg_comperr the two faults can be a timeout of a commit and a
+late ``COMP`` with error for it. The properties apply as listed below.
 
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ ========== ============
-Property                           msg_snoop msg_retry  msg_fault  msg_contain msg_phread msg_rdshort msg_partfail msg_tworead msg_rdpart msg_phfault msg_phtime msg_tworelax msg_three  msg_rdpoison
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ ========== ============
-one live grant per line            checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
-strict order at the home           checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
-read freshness                     no read   no read    checked    checked     checked    checked     no read      checked     checked    no read     no read    checked      checked    checked
-no lost dirty data, no stale copy  checked   no phantom no phantom no phantom  checked    no phantom  no phantom   no phantom  no phantom checked     checked    no phantom   no phantom no phantom
-merge over current grant data      checked   no merge   no merge   no merge    checked    no merge    checked      no merge    checked    checked     checked    checked      no merge   checked
-poison kept by a merge             no poison no poison  no poison  no poison   no poison  no poison   checked      no poison   no poison  no poison   no poison  no poison    no poison  checked
-read containment, both checks      no read   no read    checked    checked     no window  checked     no read      checked     checked    no read     no read    checked      checked    no window
-AR hold waits on no later write    no read   no read    one clear  checked     no clear   no clear    no read      checked     one clear  no read     no read    checked      checked    no clear
-exactly-once commit without errors checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
-deadlock, drained state reachable  checked   checked    checked    checked     checked    checked     checked      checked     checked    checked     checked    checked      checked    checked
-================================== ========= ========== ========== =========== ========== =========== ============ =========== ========== =========== ========== ============ ========== ============
+=================================== ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= =========== ============= ============= =============
+Property                            msg_snoop     msg_retry     msg_fault     msg_contain   msg_phread    msg_rdshort   msg_partfail  msg_tworead   msg_rdpart    msg_phfault   msg_phtime    msg_tworelax  msg_three     msg_rdpoison  msg_phclear   msg_comperr msg_twolast   msg_phtread   msg_threerlx
+=================================== ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= =========== ============= ============= =============
+one live grant per line             checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked     checked       checked       checked
+strict order at the home            checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked     checked       checked       checked
+read freshness                      no read       no read       checked       checked       checked       checked       no read       checked       checked       no read       no read       checked       checked       checked       checked       checked     checked       checked       checked
+no lost dirty data, no stale copy   checked       no phantom    no phantom    no phantom    checked       no phantom    no phantom    no phantom    no phantom    checked       checked       no phantom    no phantom    no phantom    checked       no phantom  no phantom    checked       no phantom
+merge over current grant data       checked       no merge      no merge      no merge      checked       no merge      checked       no merge      checked       checked       checked       checked       no merge      checked       no merge      checked     checked       no merge      no merge
+poison kept by a merge              no poison     no poison     no poison     no poison     no poison     no poison     checked       no poison     no poison     no poison     no poison     no poison     no poison     checked       no poison     no poison   no poison     no poison     no poison
+read containment, both checks       no read       no read       checked       checked       no window     checked       no read       checked       checked       no read       no read       checked       checked       no window     checked       checked     checked       checked       checked
+AR hold waits on no later write     no read       no read       one clear     checked       no clear      no clear      no read       checked       one clear     no read       no read       checked       checked       no clear      one clear     no clear    checked       one clear     checked
+exactly-once commit without errors  checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked     checked       checked       checked
+no failure without an outside fault no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error no COMP error checked     no COMP error no COMP error no COMP error
+deadlock, drained state reachable   checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked       checked     checked       checked       checked
+=================================== ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= ============= =========== ============= ============= =============
 
 12.2 Decisions made for the models
 ----------------------------------
@@ -1297,7 +1312,7 @@ specification.
   writes are at least two cycles apart.
 * A read accepted in the cycle of a clear is one step with that clear. It
   takes the read epoch and the window of the start of that cycle. Only
-  msg_three has this step.
+  msg_three and msg_threerlx have this step.
 
 12.3 Pipeline model
 -------------------
@@ -1329,6 +1344,12 @@ msg_contain, msg_tworead, msg_phtime and msg_three were measured before
 ``READ_DATA`` carried poison, which cannot reach them because no home copy
 turns poisoned in them. msg_retry is read from its log, because the run of
 ``make model`` that checked it was stopped before it printed its result.
+msg_phclear, msg_comperr, msg_twolast, msg_phtread and msg_threerlx were
+measured after ``COMP`` with error was added to the model, and the other runs
+before it. msg_phclear and msg_twolast ran together at a load average of 13
+to 17, msg_comperr at about 11, msg_phtread at about 10 and msg_threerlx at
+about 19. msg_tworelax and msg_partfail, run again on the model with ``COMP``
+with error, gave the same counts of states and rules fired as below.
 
 ============ ========= =========== ===== ======
 Run          States    Rules fired Time  Result
@@ -1347,6 +1368,11 @@ msg_phtime   565,770   2,141,601   69 s  pass
 msg_tworelax 97,775    312,363     7 s   pass
 msg_three    827,881   2,961,503   95 s  pass
 msg_rdpoison 312,966   1,047,771   28 s  pass
+msg_phclear  1,575,810 6,477,455   174 s pass
+msg_comperr  1,007,202 3,889,023   93 s  pass
+msg_twolast  313,085   1,035,528   42 s  pass
+msg_phtread  2,283,882 9,215,881   186 s pass
+msg_threerlx 1,667,077 5,925,948   165 s pass
 pipe         42,352    157,912     3 s   pass
 ============ ========= =========== ===== ======
 
@@ -1383,37 +1409,51 @@ load average of about 13, so msg_phfault leaves the clear out. The read with a
 faulted partial write was stopped while a poisoned home copy was a third fault
 kind, because its check that the drained state stays reachable was on course
 to run well past five minutes, so msg_rdpart leaves poison to msg_partfail.
+msg_phclear holds the read and the clear beside the phantom by keeping one
+write of bridge 1, one message of DAT.O and no partial write. It took 174 s,
+so a second fault kind was not tried in it. msg_twolast leaves out the writes
+of bridge 1, as msg_tworelax does, because the trial runs with two reads from
+either line and those writes did not finish within five minutes. msg_comperr
+was not tried with a clear, so a window that a timeout opens in it stays open
+to the end of the run. msg_phtread is msg_phclear with a timeout in place of
+``ERROR``, and msg_threerlx is msg_three with a relaxed second write. Both
+took over two and a half minutes, so neither was tried with a partial write.
 
 Every configuration leaves out the items below.
 
 * Every write is one line of its own AXI transaction, so B slots, bursts and
   zero-mask lines are absent.
-* Each bridge makes at most two writes, except bridge 0 in msg_three, which
-  makes three. Only the second write of bridge 0 may be relaxed or partial.
+* Each bridge makes at most two writes, except bridge 0 in msg_three and
+  msg_threerlx, which makes three. Only the second write of bridge 0 may be
+  relaxed or partial.
 * Only bridge 0 reads, once from line 0 or the last line, except in
-  msg_tworead, msg_tworelax and msg_three, where it reads twice from line 0.
+  msg_tworead, msg_tworelax, msg_three and msg_threerlx, where it reads twice
+  from line 0, and in msg_twolast, where it reads twice from line 0 or the
+  last line.
   The gate judges a read only once it is ordered. A read that containment
   would answer earlier gets the same answer then, because a window never
   stops containing a read that it contains.
-* At most two windows open in a run, except in msg_three, which has three.
+* At most two windows open in a run, except in msg_three and msg_threerlx,
+  which have three.
 * The phantom agent acts once, on line 0, and never evicts on its own. A grant
   or read at the home writes back or invalidates its copy instead.
 * Each lane other than DAT.O in msg_snoop and msg_phread holds one message,
   and link credits are the room in a lane.
-* The retry limit is one, and ``COMP`` with error is absent. Poisoned
-  ``READ_DATA`` occurs only in msg_rdpoison, and the model has no R channel,
-  so the RRESP it causes is not checked. Poison reaches the home copy only
-  while the line has no live grant, because a merged ``COMMIT`` rewrites
-  every byte.
+* The retry limit is one. ``COMP`` with error occurs only in msg_comperr, and
+  poisoned ``READ_DATA`` only in msg_rdpoison. The model has no B or R
+  channel, so the BRESP and RRESP that they cause are not checked. Poison
+  reaches the home copy only while the line has no live grant, because a
+  merged ``COMMIT`` rewrites every byte.
 * At most one fault and one clear occur per run, except in msg_contain,
-  msg_tworead, msg_tworelax and msg_three.
+  msg_tworead, msg_tworelax, msg_three, msg_twolast and msg_threerlx, and in
+  msg_comperr, which has two faults and no clear.
 
 Each configuration also leaves out the items below, and another configuration
 checks them.
 
-============ ================================================================================================================================
+============ ===================================================================================================================================================================================
 Run          Left out
-============ ================================================================================================================================
+============ ===================================================================================================================================================================================
 msg_snoop    reads, retries and credit grants, faults and containment
 msg_retry    phantom agent, reads, relaxed and partial writes, timeouts and late responses, containment clear, DAT.O deeper than one
 msg_fault    phantom agent, partial writes, resource shortage and reclaim, the retry limit, a second write of bridge 1, DAT.O deeper than one, a second fault and clear
@@ -1428,11 +1468,18 @@ msg_phtime   reads, retries and credit grants, ``ERROR``, ``RETRY`` with a resou
 msg_tworelax phantom agent, writes of bridge 1, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
 msg_three    phantom agent, relaxed and partial writes, writes of bridge 1, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
 msg_rdpoison phantom agent, faults other than a poisoned home copy, containment, resource shortage and reclaim, a second write of bridge 1
-============ ================================================================================================================================
+msg_phclear  partial writes, retries and credit grants, timeouts and late responses, ``RETRY`` with a resource free, a second write of bridge 1, DAT.O deeper than one, a second fault and clear
+msg_comperr  phantom agent, ``ERROR``, ``RETRY`` with a resource free, resource shortage, containment clear, a second write of bridge 1, a second read
+msg_twolast  phantom agent, writes of bridge 1, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
+msg_phtread  partial writes, retries and credit grants, ``ERROR``, ``RETRY`` with a resource free, a second write of bridge 1, DAT.O deeper than one, a second fault and clear
+msg_threerlx phantom agent, partial writes, writes of bridge 1, reads of the last line, timeouts and late responses, ``RETRY`` with a resource free, resource shortage
+============ ===================================================================================================================================================================================
 
-No configuration checks a phantom agent together with a read and a fault, or
-with a containment clear, and none checks a third window together with
-relaxed, partial or bridge 1 writes.
+No configuration checks a phantom agent together with a read and a partial
+write or a second clear, or with two reads. None checks a third window
+together with partial or bridge 1 writes, two reads of the last line together
+with writes of bridge 1, or ``COMP`` with error together with a phantom agent,
+``ERROR``, a clear or a second read.
 
 12.5 Review faults in the models
 --------------------------------
@@ -1442,24 +1489,29 @@ catches it. These copies are deliberate test bugs and are not part of the
 product. Each copy was run in the configuration named, and each failed with a
 counterexample. The trace length counts the rules fired after reset.
 
-========================================================================= =========== ================================================= ===== ======================================
-Fix removed                                                               Run         Check that fails                                  Trace Test
-========================================================================= =========== ================================================= ===== ======================================
-review finding 1, a lookup drops a hit on a record that ends during it    pipe        no wait on a free record                          5     test_lookup_hit_ends_in_second_cycle
-review finding 3, the home reclaims a resource for a credit grant         msg_retry   deadlock                                          16    test_both_heads_retried_resources_held
-review finding 4, the home holds a request until the bridge's ``SNP_RSP`` msg_snoop   one live grant per line                           17    test_rerequest_overtakes_cancelled
-review finding 8, a snoop drops a queued ``CANCEL``                       msg_fault   ``CANCELLED`` for a grant that is not live        12    test_snoop_drops_queued_cancel
-second review case 17, a grant invalidates every other copy               msg_snoop   no stale shared copy                              8     test_grant_with_phantom_shared_copy
-second review case 17, commits become visible in DAT.O order              msg_snoop   strict order at the home                          14    test_two_commits_queued_on_dato
-second review case 19, a retried line failed by containment ends          msg_retry   deadlock                                          29    test_contained_retry_ends_record
-section 8.3, a read is judged by every containment window since reset     msg_contain read stamped in an uncleared window answered OKAY 13    test_read_held_past_clear_relaxed_fail
-section 8.3, the gate keeps the first numbers of two closed windows       msg_tworead read stamped in an uncleared window answered OKAY 14    test_read_waits_across_two_clears
-section 8.3, ARREADY stays low while reads of the previous epoch wait     msg_tworead read outside every window answered by containment 21    none
-section 8.3, ARREADY is low in the cycle after a clear                    msg_contain read outside every window answered by containment 10    none
-section 8.3, a clear waits for the reads of the previous epoch            msg_contain read in a window answered from the fabric         23    none
-section 8.3, the previous epoch is judged by the window that ended it     msg_contain read in a window answered from the fabric         12    none
-section 8.3, a clear during the AR hold keeps the held first number       msg_three   read in a window answered from the fabric         24    none
-========================================================================= =========== ================================================= ===== ======================================
+========================================================================= ============ ================================================= ===== ======================================
+Fix removed                                                               Run          Check that fails                                  Trace Test
+========================================================================= ============ ================================================= ===== ======================================
+review finding 1, a lookup drops a hit on a record that ends during it    pipe         no wait on a free record                          5     test_lookup_hit_ends_in_second_cycle
+review finding 3, the home reclaims a resource for a credit grant         msg_retry    deadlock                                          16    test_both_heads_retried_resources_held
+review finding 4, the home holds a request until the bridge's ``SNP_RSP`` msg_snoop    one live grant per line                           17    test_rerequest_overtakes_cancelled
+review finding 8, a snoop drops a queued ``CANCEL``                       msg_fault    ``CANCELLED`` for a grant that is not live        12    test_snoop_drops_queued_cancel
+second review case 17, a grant invalidates every other copy               msg_snoop    no stale shared copy                              8     test_grant_with_phantom_shared_copy
+second review case 17, commits become visible in DAT.O order              msg_snoop    strict order at the home                          14    test_two_commits_queued_on_dato
+second review case 19, a retried line failed by containment ends          msg_retry    deadlock                                          29    test_contained_retry_ends_record
+section 8.3, a read is judged by every containment window since reset     msg_contain  read stamped in an uncleared window answered OKAY 13    test_read_held_past_clear_relaxed_fail
+section 8.3, the gate keeps the first numbers of two closed windows       msg_tworead  read stamped in an uncleared window answered OKAY 14    test_read_waits_across_two_clears
+section 8.3, ARREADY stays low while reads of the previous epoch wait     msg_tworead  read outside every window answered by containment 21    none
+section 8.3, ARREADY is low in the cycle after a clear                    msg_contain  read outside every window answered by containment 10    none
+section 8.3, a clear waits for the reads of the previous epoch            msg_contain  read in a window answered from the fabric         23    none
+section 8.3, the previous epoch is judged by the window that ended it     msg_contain  read in a window answered from the fabric         12    none
+section 8.3, a clear during the AR hold keeps the held first number       msg_three    read in a window answered from the fabric         24    none
+section 8.3, ARREADY is low in the cycle after a clear                    msg_phclear  read outside every window answered by containment 11    none
+section 8.1, a ``COMP`` with error leaves its line committed              msg_comperr  no failure without ERROR, RETRY or a timeout      11    none
+section 12.2, the home reads a granted line only after its ``COMMIT``     msg_twolast  read passed an uncommitted strict write           18    none
+section 8.2, a timed-out record waits for the late response               msg_phtread  unexpected response to a write request            7     none
+section 8.3, a clear during the AR hold keeps the held first number       msg_threerlx read in a window answered from the fabric         24    none
+========================================================================= ============ ================================================= ===== ======================================
 
 Removing the hold of finding 4 leaves the home to do something else with the
 early re-request. The copy takes the request as the end of the snooped grant
@@ -1495,6 +1547,26 @@ the previous epoch by the latest window answers a read stamped in a closed
 window from the fabric. The copy that takes the first number of every clear,
 even during the hold, judges a read by a third window that starts above its
 stamp instead of the second window, which contains it.
+
+The last five copies were made from the model with ``COMP`` with error, one
+for each configuration added with it, and their traces were measured by
+``make model-faulty``. The copy without the one-cycle hold fails in
+msg_phclear as it does in msg_contain, and its trace passes no step of the
+phantom. The copy that opens a window when a ``COMP`` with error arrives
+fails the younger strict write of bridge 0, which had not committed and had
+lost nothing. The copy in which the home answers a ``READ`` of the last line
+without waiting for the line's grant to end sends the second of two reads of
+that line the data from before a strict write to it, whose ``COMMIT`` is still
+on DAT.O. The copy in which a timed-out request ends its record at once meets
+the late ``GRANT`` with no record waiting for it. The copy that takes the
+first number of every clear fails in msg_threerlx as it does in msg_three,
+and its trace has no relaxed write.
+
+Once any fault has occurred, no property requires that a line outside every
+window and without a fault of its own still commits. A copy in which a failed
+relaxed line retires before it is the head, so that its window opens below an
+older strict line, passed msg_threerlx with 1,851,838 states, and the model
+does not catch that bug.
 
 13. Test Plan
 =============
