@@ -904,7 +904,9 @@ strict line this is its own number. A line that fails only because it lies in
 a window does not open one. A failure while a window is open opens no new
 window, because the open window already covers every later strict line. A
 line of a closed window that fails on its own (by ``ERROR``, the retry limit or
-a timeout) opens none either. A rejected burst does not open containment.
+a timeout) opens none either. A rejected burst does not open containment,
+and nor does a ``COMP`` with error status, which arrives after its line has
+committed.
 
 While the window is open, every strict line numbered at or above its first
 number retires failed with SLVERR when it reaches the head. A granted line
