@@ -114,7 +114,7 @@ No. Failing case                                                                
 === ============================================================================================================================================================================================================================================================================================================================================================= ======== ====================================================================================================================================================================== =======================================================================
 H1  After reset a read of age 0 is retried and its credit grant is slow. Relaxed AWs 1 to 32,767 are accepted and AW 32,768 is held. A read of age 32,767 of another ID returns data, and the master takes it only after the B of the held AW, as the rule of section 5.1 then allowed. The first read's beat can never be shown, so neither channel moves again. high     Section 2.2 now forbids a master to make RREADY wait for the acceptance or the B of any AW that the bridge has not yet accepted, and sections 3.7 and 5.1 refer to it. no test, because the case needs a master that breaks the rule
 H2  A retried read times out while its credit grant is withheld, and its SLVERR beat is taken. The table of section 3.7 ended the read there, although section 8.2 keeps its tracker, and so its age, until the reissue is answered. A write retried 39,995 AWs later would compare as older.                                                                     medium   A read is pending until every read tracker of it is freed, which for a retried line that timed out waits for the answer to its credited reissue.                       assertion a_retry_age_span in every test, no directed test of this case
-H3  An AW and an AR accepted in one cycle share an age, as do reads with no AW between them and the lines of one AW. With both retried and one credit grant, the reissue order was not given.                                                                                                                                                                     medium   Section 3.7 gives the order of equal ages: writes before reads, and otherwise free. Section 7 lists the case.                                                          reissue order checks of the age hold tests
+H3  An AW and an AR accepted in one cycle share an age, as do reads with no AW between them and the lines of one AW. With both retried and one credit grant, the reissue order was not given.                                                                                                                                                                     medium   Section 3.7 gives the order of equal ages: writes before reads, and otherwise free. Section 7 lists the case.                                                          no test of the write-first order, the age hold tests accept equal ages in either order
 H4  The test plan row of test_retry_waits_across_age_wrap still gave the hold point of the replaced rule, which 2^14+8 AWs no longer reach.                                                                                                                                                                                                                       medium   The row and the test follow section 3.7.                                                                                                                               test_retry_waits_across_age_wrap
 H5  The walker takes an AW from a full input stage while the count stands at 32,767 with an older read pending. Section 4.1 said AWREADY is then high in the next cycle unless a rule of section 4.1 holds it, while section 3.7 holds it low.                                                                                                                    medium   Section 4.1 now refers to the full list of AWREADY cases in section 2.2.                                                                                               test_aw_ready_with_w_held and the age hold tests
 H6  A zero-mask strict line behind a strict line that waits for its grant was said to end when its last beat is accepted, where sections 4.2 and 4.3 end it when it retires as the head.                                                                                                                                                                          medium   Section 3.7 ends it when it retires and its predecessor has ended. The hold is the same either way, because the older line stays pending.                              no test, the ports show no difference
