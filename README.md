@@ -103,10 +103,8 @@ The results are listed below. The revision is the commit whose RTL was measured.
 | CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME and JOBS=3, beside three unit layouts, took 84 minutes, so its time says nothing about the aim. `.ci/run` was not repeated on a later commit | `.ci/run` | bdbac70 |
 | Protocol models | fifteen configurations, each passing with every enabled cover point reached: snoop 130,007 states in 13 s, retry 1,343,434 in 133 s, fault 1,024,261 in 84 s, two-window containment 632,457 in 51 s, phantom-owner read 500,527 in 51 s, read under resource shortage 177,958 in 19 s, faulted partial write 48,526 in 4 s, two reads across two clears 1,222,740 in 118 s, read with a faulted partial write 1,008,887 in 93 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 69 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 95 s, poisoned `READ_DATA` 312,966 in 28 s, pipeline model 42,352 in 3 s, at a load average of 11 to 17. They were run one or a few at a time through the same script, not as one `make model` run, and four of them before poison was added to `READ_DATA`, which their configurations do not reach | `make model` | 96599bf, four configurations earlier |
 | Deliberate model bugs | the five deliberate read-gate bugs of the Interface Specification, section 12.5, each caught with a counterexample of 10 to 24 steps, run through the script that the target calls | `make model-faulty` | 8b6f40f, recorded |
-| Regression, three tests | 450 runs of `test_random_mixed`, `test_phantom_dirty_lines_random` and `test_fault_mix` (seeds 1001 to 1050, three reduced builds, 66.5 minutes on 3 workers) all passed | `make regress` | b0c414b, recorded, before the sequence hold, the quiesce acknowledge change and the merge fixes |
-| Regression, dense fault mix | 150 runs of `test_fault_mix_dense` on the same seeds and builds: 148 passed and 2 failed on the ordering-engine assertion `a_merge_done_expected` (small seed 1029, small_no_relaxed seed 1007), from a failed line's stale record index that blocked the `GRANT_DATA` of the record's next owner. Both pass on the fixed RTL, where they run in CI | `make regress` | e235120, recorded, before the fix |
-| Regression, four tests | 600 runs of the four tests on seeds 1001 to 1050 and the three reduced builds passed, in two parts (seeds 1001 to 1010 on 5 workers, 1011 to 1050 on 6 workers, 28 minutes in all). Not run since the retry age hold was added | `make regress` | 5b226f7, before the age hold |
-| Full-size synthesis (no negative setup slack at 2.604 ns) | 911,974 cells, 117,456 um2 with 19 macros, 99,755 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +765 ps (control). Per unit: front end +962, ordering +823, snoop +983, read +1,112, fabric +1,317, merge +1,232, buffers +1,547, control +765 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,427 ps. Read in 1 minute, mapped in 36 minutes with the area script, 2.5 GB peak. A run on the RTL of bdbac70, which adds a 16-bit count and compare to the fabric engine, was stopped during synthesis to free memory for the layouts | `make synth` | 5b226f7, before the age hold |
+| Regression (every run passes) | 600 runs of `test_random_mixed`, `test_phantom_dirty_lines_random`, `test_fault_mix` and `test_fault_mix_dense` on seeds 1001 to 1050 and the three reduced builds all passed, in 59.7 minutes on 3 workers beside five unit layouts and a synthesis | `make regress` | 97c75b8 |
+| Full-size synthesis (no negative setup slack at 2.604 ns) | 916,916 cells, 117,931 um2 with 19 macros, 99,982 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +744.0 ps (control). Per unit: front end +961.6, ordering +849.2, snoop +1,022.1, read +1,035.3, fabric +1,205.3, merge +1,269.2, buffers +1,547.4, control +744.0 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,421.8 ps. Read in 1 minute, mapped in 55 minutes with the area script beside five unit layouts, 2.5 GB peak | `make synth` | 97c75b8 |
 | Reduced synthesis (32/32/64/64/32 sizes, speed script) | 225,277 cells, 34,942 um2 with 19 macros, 31,632 flops, worst setup slack +678 ps (ordering). Per unit: front end +989 (-838 before the W acceptance rework), snoop +1,393, read +939, fabric +1,341, merge +1,723, buffers +1,733, control +835 ps. No data endpoint fails and every output is driven by a flop | `make synth-reduced` | 6be1035, recorded, before the containment-window, head-protection, sequence-hold and quiesce changes |
 | Age matrix alone at 128 entries | 98,300 cells and 8,128 flops, against 180,989 cells and 16,384 flops before the single-triangle rework | `make age-area` | b1762d1, and 976fe15 before it |
 | Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC) | the ordering (6,289 cells), merge (4,540), control (5,139) and fabric (17,470) units pass, with worst WC setup +71.9 ps and worst hold +14.5 ps. The read engine (+405.4 ps WC setup after global routing) and the buffers (+182.9 ps) were still in detailed routing when the figures were taken. The front end (+80.2 ps) and the snoop unit (+18.2 ps) did not finish detailed routing, so `make pnr` has not passed for the whole block. Details are in the Physical Layout document, section 4 | `make pnr` | 5b226f7, fabric 9cd50cb, buffers 765f307 |
