@@ -31,8 +31,8 @@ No. Failing case                                                                
 10  A timed-out record keeps its links, and a late ``ERROR`` or ``COMP`` changes a B slot that a new transaction has taken.                                                                                                        medium   A timed-out record becomes an orphan without tracker or B-slot links. A timed-out read tracker stays allocated until its late response.                           message model msg_fault (timeout with late responses), test_late_response_after_timeout
 11  Single-line reads behind single-line strict writes wait about 90 cycles each, and a 32-entry AR queue caps the mix at 0.96 lines per cycle.                                                                                    high     The AR queue holds 128 entries in a RAM.                                                                                                                          test_mix_throughput_single (make test)
 12  One-line AWs hold a B slot for about 180 cycles, and 128 slots leave no margin at 0.6 AWs per cycle.                                                                                                                           medium   256 B slots.                                                                                                                                                      test_mix_throughput_single and test_mix_throughput_single_long_comp (150-cycle ``COMP``, make test)
-13  Continuing one ID in the R generator through the round robin and list tables takes about 3.6 ns of a 2.6 ns cycle.                                                                                                             high     The current list's head and next two lines are registered and fetched one step ahead. Only an ID switch may cost a cycle.                                         test_read_throughput (make test), make synth (read unit +1,112 ps setup slack at the slow corner before placement)
-14  The commit selection through two serial 128-wide age-matrix reductions takes about 2.4 ns of 2.6 ns.                                                                                                                           medium   The oldest and second-oldest uncommitted trackers are registered, and the selection uses them.                                                                    test_write_throughput (make test), make synth (ordering unit +823 ps setup slack at the slow corner before placement)
+13  Continuing one ID in the R generator through the round robin and list tables takes about 3.6 ns of a 2.6 ns cycle.                                                                                                             high     The current list's head and next two lines are registered and fetched one step ahead. Only an ID switch may cost a cycle.                                         test_read_throughput (make test), make synth (read unit +1,035 ps setup slack at the slow corner before placement)
+14  The commit selection through two serial 128-wide age-matrix reductions takes about 2.4 ns of 2.6 ns.                                                                                                                           medium   The oldest and second-oldest uncommitted trackers are registered, and the selection uses them.                                                                    test_write_throughput (make test), make synth (ordering unit +849 ps setup slack at the slow corner before placement)
 15  The two 8 KiB SRAM macros named in the requirements are single-port and half a line wide, which gives one line access per cycle where two per buffer are needed.                                                               decision Each 8 KiB buffer is built from eight 1R1W register-file macros, which keeps the capacity and gives a line-wide write port and read port.                         test_write_throughput, test_read_throughput (make test)
 === ============================================================================================================================================================================================================================== ======== ================================================================================================================================================================= ================================================================================================================================
 
