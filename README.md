@@ -86,19 +86,19 @@ Most top-level tests run at reduced sizes (32 write and read trackers, 64 record
 
 ## Measured results
 
-The results are listed below. The revision is the commit whose RTL was measured. Where the run's own revision was not noted, the cell names the commit that recorded the figure, marked "recorded", and the run was made on that commit's RTL or an earlier one. Revision bdbac70 has the same RTL as every later commit up to ee37a22. The performance runs use the full-size default build and cover at least 20,000 lines each. The performance tests assert their targets, and all five passed in the check run at bdbac70, whose figures are not given here.
+The results are listed below. The revision is the commit whose RTL was measured. Where the run's own revision was not noted, the cell names the commit that recorded the figure, marked "recorded", and the run was made on that commit's RTL or an earlier one. The RTL of revision 97c75b8 is the release RTL, and later commits change only documents and tests. The performance runs use the full-size default build, cover at least 20,000 lines each and assert their targets.
 
 | Check or target | Result | Make target | Revision |
 |---|---|---|---|
-| Strict full-line writes, one ID, 4 KiB bursts, 80-cycle grants, no snoops (target at least 0.9 lines per cycle) | 0.995 lines per cycle (`test_write_throughput`) | `make test` | a518a9e, recorded |
-| Reads on 16 IDs, 100-cycle data latency (target at least 0.85 lines per cycle) | 0.994 lines per cycle (`test_read_throughput`) | `make test` | a518a9e, recorded |
-| 50/50 mix, 1 to 64 full lines per transfer (target at least 1.2 lines per cycle, no snoop over 24 cycles) | 1.877 lines per cycle, 6.7% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_bursts`) | `make test` | f1a25f4, recorded |
-| 50/50 mix, single-line transfers (same target) | 1.853 lines per cycle, 7.0% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single`) | `make test` | f1a25f4, recorded |
-| 50/50 mix, single-line transfers, 150-cycle `COMP` for the B-slot budget (same target) | 1.852 lines per cycle, 7.1% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`) | `make test` | 1752c03, recorded |
-| Lint and elaboration of the three builds | clean | `make lint`, `make elab` | bdbac70 |
-| Test cases | 210 of 212 passed in 7.3 minutes on 3 workers. The two failures, new tests written against the home model before its refactor, pass after their fix in the same clone | `make test` | bdbac70, fix in 6003299 |
-| Coverage (target 90% of lines and of branches, every cover point hit) | 171 runs merged: 98.9% of lines (1,994 of 2,016) and 99.2% of branches (587 of 592) of `rtl/`, with 160 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 93.3% and 97.8%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 26 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | bdbac70 |
-| Proofs | all 13 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded: one live grant per line in a four-record snoop unit to depth 16, and every decided snoop answered within 9 cycles on the decision stage to depth 13 | `make formal` | bdbac70 |
+| Strict full-line writes, one ID, 4 KiB bursts, 80-cycle grants, no snoops (target at least 0.9 lines per cycle) | 0.995 lines per cycle, 20,480 lines (`test_write_throughput`) | `make test` | 2eb003d |
+| Reads on 16 IDs, 100-cycle data latency (target at least 0.85 lines per cycle) | 0.994 lines per cycle, 20,480 lines (`test_read_throughput`) | `make test` | 2eb003d |
+| 50/50 mix, 1 to 64 full lines per transfer (target at least 1.2 lines per cycle, no snoop over 24 cycles) | 1.877 lines per cycle, 20,523 lines, 6.7% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_bursts`) | `make test` | 2eb003d |
+| 50/50 mix, single-line transfers (same target) | 1.853 lines per cycle, 20,480 lines, 7.0% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single`) | `make test` | 2eb003d |
+| 50/50 mix, single-line transfers, 150-cycle `COMP` for the B-slot budget (same target) | 1.852 lines per cycle, 20,480 lines, 7.1% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`) | `make test` | 2eb003d |
+| Lint and elaboration of the three builds | clean | `make lint`, `make elab` | 2eb003d |
+| Test cases | all 220 passed in 10.1 minutes on 3 workers | `make test` | 2eb003d |
+| Coverage (target 90% of lines and of branches, every cover point hit) | 179 runs merged: 98.9% of lines (2,045 of 2,067) and 99.2% of branches (599 of 604) of `rtl/`, with 191 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 2eb003d |
+| Proofs | all 13 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded: one live grant per line in a four-record snoop unit to depth 16, and every decided snoop answered within 9 cycles on the decision stage to depth 13 | `make formal` | 2eb003d |
 | Mutants (30 faults, at most two waived) | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test | `make mutants` | bdbac70 |
 | CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME and JOBS=3, beside three unit layouts, took 84 minutes, so its time says nothing about the aim. `.ci/run` was not repeated on a later commit | `.ci/run` | bdbac70 |
 | Protocol models | fifteen configurations, each passing with every enabled cover point reached: snoop 130,007 states in 13 s, retry 1,343,434 in 133 s, fault 1,024,261 in 84 s, two-window containment 632,457 in 51 s, phantom-owner read 500,527 in 51 s, read under resource shortage 177,958 in 19 s, faulted partial write 48,526 in 4 s, two reads across two clears 1,222,740 in 118 s, read with a faulted partial write 1,008,887 in 93 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 69 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 95 s, poisoned `READ_DATA` 312,966 in 28 s, pipeline model 42,352 in 3 s, at a load average of 11 to 17. They were run one or a few at a time through the same script, not as one `make model` run, and four of them before poison was added to `READ_DATA`, which their configurations do not reach | `make model` | 96599bf, four configurations earlier |
