@@ -1339,44 +1339,34 @@ are left to the message model.
 The models are run by ``make model`` through the script beside them. Each run
 uses two threads and is stopped at five minutes, and a stopped run fails. The
 verifier is built with deadlock detection and without symmetry reduction. The
-figures below were measured with the script of ``make model``, run for one or
-a few configurations at a time on a shared machine whose load average was
-between 11 and 17 on eight cores. The time is that of the check alone, without
-building the verifier, which took two to six minutes for each configuration.
-msg_contain, msg_tworead, msg_phtime and msg_three were measured before
-``READ_DATA`` carried poison, which cannot reach them because no home copy
-turns poisoned in them. msg_retry is read from its log, because the run of
-``make model`` that checked it was stopped before it printed its result.
-msg_phclear, msg_comperr, msg_twolast, msg_phtread and msg_threerlx were
-measured after ``COMP`` with error was added to the model, and the other runs
-before it. msg_phclear and msg_twolast ran together at a load average of 13
-to 17, msg_comperr at about 11, msg_phtread at about 10 and msg_threerlx at
-about 19. msg_tworelax and msg_partfail, run again on the model with ``COMP``
-with error, gave the same counts of states and rules fired as below.
+figures below come from one run of ``make model`` on revision 843ed1e, which
+took 91 minutes with the verifier builds on a shared machine whose load
+average was between 8 and 19 on eight cores. The time is that of the check
+alone, without building the verifier.
 
 ============ ========= =========== ===== ======
 Run          States    Rules fired Time  Result
 ============ ========= =========== ===== ======
-msg_snoop    130,007   447,226     13 s  pass
-msg_retry    1,343,434 5,536,040   133 s pass
-msg_fault    1,024,261 3,685,421   84 s  pass
-msg_contain  632,457   2,517,894   51 s  pass
-msg_phread   500,527   1,802,876   51 s  pass
-msg_rdshort  177,958   669,629     19 s  pass
-msg_partfail 48,526    150,541     4 s   pass
-msg_tworead  1,222,740 5,319,309   118 s pass
-msg_rdpart   1,008,887 3,874,095   93 s  pass
+msg_snoop    130,007   447,226     24 s  pass
+msg_retry    1,343,434 5,536,040   246 s pass
+msg_fault    1,024,261 3,685,421   154 s pass
+msg_contain  632,457   2,517,894   100 s pass
+msg_phread   500,527   1,802,876   88 s  pass
+msg_rdshort  177,958   669,629     20 s  pass
+msg_partfail 48,526    150,541     5 s   pass
+msg_tworead  1,222,740 5,319,309   92 s  pass
+msg_rdpart   1,008,887 3,874,095   79 s  pass
 msg_phfault  729,228   2,889,787   64 s  pass
-msg_phtime   565,770   2,141,601   69 s  pass
+msg_phtime   565,770   2,141,601   42 s  pass
 msg_tworelax 97,775    312,363     7 s   pass
-msg_three    827,881   2,961,503   95 s  pass
+msg_three    827,881   2,961,503   91 s  pass
 msg_rdpoison 312,966   1,047,771   28 s  pass
-msg_phclear  1,575,810 6,477,455   174 s pass
-msg_comperr  1,007,202 3,889,023   93 s  pass
-msg_twolast  313,085   1,035,528   42 s  pass
-msg_phtread  2,283,882 9,215,881   186 s pass
-msg_threerlx 1,667,077 5,925,948   165 s pass
-pipe         42,352    157,912     3 s   pass
+msg_phclear  1,575,810 6,477,455   141 s pass
+msg_comperr  1,007,202 3,889,023   124 s pass
+msg_twolast  313,085   1,035,528   25 s  pass
+msg_phtread  2,283,882 9,215,881   184 s pass
+msg_threerlx 1,667,077 5,925,948   158 s pass
+pipe         42,352    157,912     2 s   pass
 ============ ========= =========== ===== ======
 
 The time of a run grows with the load. With the earlier gate, runs of ``make
