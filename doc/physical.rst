@@ -111,9 +111,9 @@ buffers   ``agl_line_buffer``  1,309 with 19 macros  1,929        1,217         
 4. Layout Results
 =================
 
-``make pnr`` has passed for the ordering, merge, control and fabric units. It
-has not passed for the whole block, because the front end, snoop, read and
-buffers units did not finish detailed routing.
+``make pnr`` passes for the front end, ordering, fabric, merge and control
+units. It has not passed for the whole block, because the snoop, read and
+buffers units have not finished detailed routing in any attempt.
 
 4.1 Units that pass
 -------------------
@@ -125,45 +125,43 @@ the peak of one flow step. The attempt count takes in every run of the unit
 under the layout configuration, and for most units the first of these used
 half-cycle budgets on every port. The results are listed below.
 
-======== ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
-Unit     Attempts Die (um)     Cells placed Cells final Unrouted DRC WC setup WC hold BC setup BC hold Time (min) Memory (GB)  Threads
-======== ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
-ordering 2        48.0 x 48.0  6,486        6,289       0        0   +71.9    +26.6   +232.7   +29.9   80         2.8          2
-merge    2        40.3 x 40.3  4,749        4,540       0        0   +223.1   +22.1   +382.9   +40.5   75         1.9          1
-control  2        42.4 x 42.4  5,287        5,139       0        0   +187.8   +14.5   +256.4   +34.2   85         2.0          1
-fabric   2        71.3 x 71.3  15,840       17,470      0        0   +199.8   +28.0   +425.6   +32.8   128        6.2          2
-======== ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
+========= ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
+Unit      Attempts Die (um)     Cells placed Cells final Unrouted DRC WC setup WC hold BC setup BC hold Time (min) Memory (GB)  Threads
+========= ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
+front end 3        82.8 x 82.8  20,392       21,569      0        0   +121.6   +37.9   +511.8   +37.6   135        6.7          2
+ordering  2        48.0 x 48.0  6,486        6,289       0        0   +71.9    +26.6   +232.7   +29.9   80         2.8          2
+fabric    3        71.3 x 71.3  15,988       17,572      0        0   +204.4   +33.4   +427.4   +33.5   104        5.5          2
+merge     2        40.3 x 40.3  4,749        4,540       0        0   +223.1   +22.1   +382.9   +40.5   75         1.9          1
+control   2        42.4 x 42.4  5,287        5,139       0        0   +187.8   +14.5   +256.4   +34.2   85         2.0          1
+========= ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
 
 The ordering, merge and control units failed setup on their input-to-output
-paths under half-cycle budgets, and pass with the budgets of section 2.
+paths under half-cycle budgets, and pass with the budgets of section 2. The
+front end passed on its third attempt, the first under these budgets to reach
+the end of detailed routing.
 
 4.2 Units that did not finish
 -----------------------------
 
-The state of the other four units, when these figures were taken, is listed
-below. Each ran on two threads. Their setup slack is at the WC corner after
-global routing. The report check was not run on them, so their unrouted net
-and DRC counts are not known.
+The state of the other three units is listed below. Each ran on two threads.
+Setup slack is at the WC corner after global routing, and the violation count
+is the router's count after its last finished pass. The report check was not
+run on them, so their unrouted net and DRC counts are not known.
 
-========= ======== ============== ===================== ======== =========== =====================================================================================
-Unit      Attempts Die (um)       Cells placed          WC setup Memory (GB) State
-========= ======== ============== ===================== ======== =========== =====================================================================================
-front end 2        82.8 x 82.8    20,392                +80.2    5.9         stopped by the kernel in the first router pass, after 55 min of detailed routing
-snoop     1        81.3 x 81.3    19,836                +18.2    5.9         stopped by hand in the second router pass, after about 50 min of detailed routing
-read      1        94.6 x 94.6    25,113                +405.4   6.0         still in detailed routing, in the third router pass, with 337 violations left after the second
-buffers   4        136.8 x 136.8  20,715 with tap cells +182.9   0.8         still in detailed routing, in the second router pass
-========= ======== ============== ===================== ======== =========== =====================================================================================
+========= ======== ============== ===================== ======== ========== =========== =====================================================================================
+Unit      Attempts Die (um)       Cells placed          WC setup Violations Memory (GB) State at the end of the last attempt
+========= ======== ============== ===================== ======== ========== =========== =====================================================================================
+snoop     2        about 81.4     19,886                +2.0     SNOOP_VIOL SNOOP_MEM   SNOOP_STATE
+read      2        about 95.6     25,412                +525.7   READ_VIOL  READ_MEM    READ_STATE
+buffers   5        136.8 x 136.8  20,715 with tap cells +182.9   1,130      7.0         stopped by the kernel for lack of memory in the second router pass, after 86 min of detailed routing
+========= ======== ============== ===================== ======== ========== =========== =====================================================================================
 
-Five detailed routes of about 6 GB each and a synthesis filled the 24 GiB of
-the machine, and the kernel stopped the router of the front end. The router of
-the snoop unit was then stopped by hand, with 6,368 violations left after its
-first pass, so that the others could finish. Both units stood at positive
-setup slack after global routing, the snoop unit by only 18.2 ps on
-``snp_query_valid_o``, whose compare of the queried tracker ends at the 0.22
-point. Neither result shows whether these two units route clean or meet timing
-after detailed routing, so ``make pnr`` has not passed for them. The read
-engine and the buffers were still routing when these figures were taken, so
-neither result is known.
+The snoop unit ends its query compare at the 0.22 point of the cycle, which
+left +18.2 ps after global routing in its first attempt and +2.0 ps in its
+second, whose RTL adds the pending age tree. Its first attempt was stopped by
+hand with 6,368 violations after the first router pass. In the first attempt
+of the read engine, detailed routing had 337 violations left after its second
+pass when the work ended.
 
 The buffers unit needed four runs to get past global routing. The first, on an
 earlier revision, ended in clock-tree synthesis, where hold repair at the
@@ -171,17 +169,17 @@ macro data pins reached the buffer limit of the flow. With its port delays
 measured from the clock at a macro (section 2.2), 125 to 290 hold buffers are
 enough. Its global route then overflowed beside the macros at 40% utilization
 (104 gcell overflows) and at 30% (178). With 30% and 4 um channels around the
-macros it completes.
+macros it completes. Its fourth run was still in detailed routing when that
+work ended, and the fifth was stopped by the kernel while four other units
+routed beside it.
 
 4.3 Revisions
 -------------
 
-The units were laid out from revision 5b226f7. Its RTL differs from that of
-bdbac70 only in the fabric engine, which gained the retry age hold after it,
-and in two assertions of the B-slot ring that synthesis leaves out. The fabric
-engine was laid out from revision 9cd50cb, whose fabric engine RTL is that of
-bdbac70. The buffers were laid out from revision 765f307, which set their
-floorplan.
+The front end, snoop, read, fabric and buffers units were laid out from
+revision 97c75b8, whose RTL is the release RTL. The ordering, merge and
+control units were laid out from revision 5b226f7, and their RTL is unchanged
+since. The buffers were first given their floorplan at revision 765f307.
 
 5. Memory and Run Time
 ======================

@@ -119,10 +119,11 @@ Each entry below is a failing test, a missed target, an unmet check or a known w
 | merge window not reachable at the ports | A snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 of the fabric protocol (Interface Specification, section 3.5) no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the unit tests and proof of the ordering engine, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof does not model. |
 | CI time | `.ci/run` took 45 minutes on this 8-core machine with two unit layouts beside it, over the half-hour aim, and the last check run, with three jobs beside three layouts, took 84 minutes. A 2-core machine has not been timed, and it may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
+| equal ages in the reissue order | Section 3.7 of the Interface Specification reissues a write before a read of the same age. The age hold tests accept equal ages in either order, and no test checks the write-first rule. |
 | layout | `make pnr` has not passed for the front end and the snoop unit. The router of the front end was stopped by the kernel for lack of memory in its first pass and that of the snoop unit by hand in its second, both after global routing at positive setup slack (+80.2 and +18.2 ps WC). The read engine and the buffers were still in detailed routing when the figures were taken (+405.4 and +182.9 ps WC setup after global routing). Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | One live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the delivery bound of the reorder buffer only at two trackers. A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states that the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | A merge done that arrives after a drop is outside the environment of the ordering proof (the merge engine excludes it, and simulation checks it). The ordering proof and unit bench query only trackers that hold or receive a grant, while the snoop unit also queries a tracker whose record was still requesting at the lookup (force and drop stay low and the answer is `RELEASED`), which is reasoned, not proved. |
-| protocol model gaps | The read gate is modelled with read epochs as in the bridge. No configuration checks a phantom agent with a read and a fault or with a clear, a third window with relaxed, partial or second-bridge writes, two reads of the last line, or a `COMP` that reports an error, and the RRESP of poisoned `READ_DATA` is not modelled, because the model has no R channel. The phantom-with-fault configuration leaves out the clear to stay under five minutes. |
+| protocol model gaps | No model configuration checks a phantom agent together with a read and a partial write or a second clear, or with two reads, a third window together with partial or second-bridge writes, two reads of the last line together with second-bridge writes, or a `COMP` with error together with a phantom agent, `ERROR`, a clear or a second read (Interface Specification, section 12.1). The model has no R or B channel, so RRESP and BRESP are not checked there. Once any fault has occurred, no model property requires that a line outside every window and without a fault of its own still commits, and a deliberate bug of that kind passes msg_threerlx (section 12.5). |
 | full-size mapping script | With the speed script of the flow, a full-size run spent over half an hour in ABC on four units and was stopped, so `make synth` uses the area script. |
 | reset at time zero in simulation | A flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock. The testbench checks outputs from the second edge. |
