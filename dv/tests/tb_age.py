@@ -10,7 +10,7 @@ from age_hold import QUARTER, RELEASE_CYCLES, AgeHoldModel, AgeHome
 from env import NODE_ID, Env
 from home import HomeConfig
 from refmodel import FULL_MASK, LINE_BYTES, RESP_OKAY
-from tb_control import offset
+from tb_control import check, line_of, offset
 
 STREAM_WRITES = 40_000
 STREAM_BASE = 0x0001_0000_0000
@@ -33,15 +33,6 @@ HELD_CYCLES = 500
 SETTLE_CYCLES = 50
 
 MAX_CYCLES = 150_000
-
-
-def check(condition, message):
-    if not condition:
-        raise AssertionError(message)
-
-
-def line_of(addr):
-    return addr // LINE_BYTES
 
 
 # ============================================================================

@@ -19,8 +19,8 @@ from home_faults import (HELD, LOG_TYPE, READ_KINDS, WINDOW_KINDS, WRITE_KINDS, 
                          MixHome, MixRefModel, clear_written, watch_clears)
 from refmodel import BURST_INCR, LINE_BYTES, RESP_OKAY, RESP_SLVERR
 from regs import HDR
-from tb_control import (ERR_ALL, ERR_BIT, ERR_TYPE, build_cfg_expected, field, offset, open_test,
-                        quiet_outputs)
+from tb_control import (ERR_ALL, ERR_BIT, ERR_TYPE, build_cfg_expected, check, field, line_of, offset,
+                        open_test, quiet_outputs)
 
 PAGE = 0x1000
 BACKGROUND_BASE = 0x0000_5000_0000
@@ -36,15 +36,6 @@ CLEAR = HDR["CTRL_CONTAIN_CLEAR_MASK"]
 HOME_ACTION = {"write": {"error": "error", "retry_fail": "retry_fail", "hold": "hold",
                          "comp_error": "comp_error", "hold_comp": "hold_comp", "poison": "poison"},
                "read": {"error": "error", "poison": "poison", "hold": "hold", "retry_fail": "retry"}}
-
-
-def check(condition, message):
-    if not condition:
-        raise AssertionError(message)
-
-
-def line_of(addr):
-    return addr // LINE_BYTES
 
 
 # ============================================================================
