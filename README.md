@@ -105,7 +105,7 @@ The results are listed below. The revision is the commit whose RTL was measured.
 | Deliberate model bugs | the five deliberate read-gate bugs of the Interface Specification, section 12.5, each caught with a counterexample of 10 to 24 steps, run through the script that the target calls | `make model-faulty` | 8b6f40f, recorded |
 | Regression (every run passes) | 600 runs of `test_random_mixed`, `test_phantom_dirty_lines_random`, `test_fault_mix` and `test_fault_mix_dense` on seeds 1001 to 1050 and the three reduced builds all passed, in 59.7 minutes on 3 workers beside five unit layouts and a synthesis | `make regress` | 97c75b8 |
 | Full-size synthesis (no negative setup slack at 2.604 ns) | 916,916 cells, 117,931 um2 with 19 macros, 99,982 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +744.0 ps (control). Per unit: front end +961.6, ordering +849.2, snoop +1,022.1, read +1,035.3, fabric +1,205.3, merge +1,269.2, buffers +1,547.4, control +744.0 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,421.8 ps. Read in 1 minute, mapped in 55 minutes with the area script beside five unit layouts, 2.5 GB peak | `make synth` | 97c75b8 |
-| Reduced synthesis (32/32/64/64/32 sizes, speed script) | 225,277 cells, 34,942 um2 with 19 macros, 31,632 flops, worst setup slack +678 ps (ordering). Per unit: front end +989 (-838 before the W acceptance rework), snoop +1,393, read +939, fabric +1,341, merge +1,723, buffers +1,733, control +835 ps. No data endpoint fails and every output is driven by a flop | `make synth-reduced` | 6be1035, recorded, before the containment-window, head-protection, sequence-hold and quiesce changes |
+| Reduced synthesis (32/32/64/64/32 sizes, speed script) | 225,703 cells, 35,010 um2 with 19 macros, 31,886 flops, worst setup slack +736.1 ps (ordering). Per unit: front end +1,058.2, ordering +736.1, snoop +1,283.5, read +940.8, fabric +1,159.8, merge +1,461.0, buffers +1,712.0, control +918.4 ps. No data endpoint fails and every output is driven by a flop. 14 minutes in all | `make synth-reduced` | 26ed841 |
 | Age matrix alone at 128 entries | 98,300 cells and 8,128 flops, against 180,989 cells and 16,384 flops before the single-triangle rework | `make age-area` | b1762d1, and 976fe15 before it |
 | Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC) | the ordering (6,289 cells), merge (4,540), control (5,139) and fabric (17,470) units pass, with worst WC setup +71.9 ps and worst hold +14.5 ps. The read engine (+405.4 ps WC setup after global routing) and the buffers (+182.9 ps) were still in detailed routing when the figures were taken. The front end (+80.2 ps) and the snoop unit (+18.2 ps) did not finish detailed routing, so `make pnr` has not passed for the whole block. Details are in the Physical Layout document, section 4 | `make pnr` | 5b226f7, fabric 9cd50cb, buffers 765f307 |
 | Netlist simulation | netlist of the top at the layout sizes (87,834 cells) in Icarus: started from unknown state, all 17 control outputs are known in every one of 205 sampled cycles from the fourth reset cycle on, and `test_incr_full_lines` (91 s) and `test_read_behind_strict_write` (180 s) pass through the home and reference models. 12 minutes in all | `make gls` | 6c64c79 |
