@@ -99,8 +99,8 @@ The results are listed below. The revision is the commit whose RTL was measured.
 | Test cases | all 220 passed in 10.1 minutes on 3 workers | `make test` | 2eb003d |
 | Coverage (target 90% of lines and of branches, every cover point hit) | 179 runs merged: 98.9% of lines (2,045 of 2,067) and 99.2% of branches (599 of 604) of `rtl/`, with 191 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 2eb003d |
 | Proofs | all 13 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded: one live grant per line in a four-record snoop unit to depth 16, and every decided snoop answered within 9 cycles on the decision stage to depth 13 | `make formal` | 2eb003d |
-| Mutants (30 faults, at most two waived) | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test | `make mutants` | bdbac70 |
-| CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME and JOBS=3, beside three unit layouts, took 84 minutes, so its time says nothing about the aim. `.ci/run` was not repeated on a later commit | `.ci/run` | bdbac70 |
+| Mutants (30 faults, at most two waived) | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test | `make mutants` | 2eb003d |
+| CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME and JOBS=3 passed in 72 minutes, beside three unit layouts and the model, synthesis and netlist runs, at a load average of 8 to 15 on eight cores, so its time says little about the aim | `.ci/run` | 2eb003d |
 | Protocol models | all twenty configurations pass, each with every enabled cover point reached and under the five-minute limit: snoop 130,007 states in 24 s, retry 1,343,434 in 246 s, fault 1,024,261 in 154 s, two-window containment 632,457 in 100 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 20 s, faulted partial write 48,526 in 5 s, two reads across two clears 1,222,740 in 92 s, read with a faulted partial write 1,008,887 in 79 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 42 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 91 s, poisoned `READ_DATA` 312,966 in 28 s, phantom read with `ERROR` and a clear 1,575,810 in 141 s, `COMP` with error 1,007,202 in 124 s, two reads of the last line 313,085 in 25 s, phantom read with a timeout and a clear 2,283,882 in 184 s, three windows with a relaxed write 1,667,077 in 158 s, pipeline model 42,352 in 2 s. One run of the target, 91 minutes in all with the verifier builds, at a load average of 8 to 19 beside the layouts | `make model` | 843ed1e |
 | Deliberate model bugs | all ten deliberate test bugs of the Interface Specification, section 12.5 (five read-gate bugs and one bug for each of the five newest configurations, each applied to a copy of the model) are caught, each with a counterexample of 6 to 25 steps. 23 minutes in all | `make model-faulty` | 843ed1e |
 | Regression (every run passes) | 600 runs of `test_random_mixed`, `test_phantom_dirty_lines_random`, `test_fault_mix` and `test_fault_mix_dense` on seeds 1001 to 1050 and the three reduced builds all passed, in 59.7 minutes on 3 workers beside five unit layouts and a synthesis | `make regress` | 97c75b8 |
@@ -117,7 +117,7 @@ Each entry below is a failing test, a missed target, an unmet check or a known w
 | Item | Reason |
 |---|---|
 | merge window not reachable at the ports | A snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 of the fabric protocol (Interface Specification, section 3.5) no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the unit tests and proof of the ordering engine, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof does not model. |
-| CI time | `.ci/run` took 45 minutes on this 8-core machine with two unit layouts beside it, over the half-hour aim, and the last check run, with three jobs beside three layouts, took 84 minutes. A 2-core machine has not been timed, and it may come near the two-hour limit. |
+| CI time | The last `.ci/run` passed in 72 minutes on this 8-core machine beside three unit layouts and other runs, over the half-hour aim, and the run before it, with two layouts beside it, took 45 minutes. A quiet machine and a 2-core machine have not been timed, and a 2-core machine may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | equal ages in the reissue order | Section 3.7 of the Interface Specification reissues a write before a read of the same age. The age hold tests accept equal ages in either order, and no test checks the write-first rule. |
 | layout | `make pnr` has not passed for the front end and the snoop unit. The router of the front end was stopped by the kernel for lack of memory in its first pass and that of the snoop unit by hand in its second, both after global routing at positive setup slack (+80.2 and +18.2 ps WC). The read engine and the buffers were still in detailed routing when the figures were taken (+405.4 and +182.9 ps WC setup after global routing). Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
