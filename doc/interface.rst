@@ -9,6 +9,8 @@ Angelica-IOCB I/O-Coherent Bridge
 Interface Specification
 =======================
 
+This specification describes release 1.0 of the bridge.
+
 1. Design
 =========
 

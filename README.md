@@ -11,7 +11,8 @@ tracker, asks the home for ownership of its line, and commits its data once it
 holds the grant and the ordering rules allow it. A read line waits until every
 older strict write has committed, reads the line from the home and returns
 through a per-ID reorder buffer. The ports, registers and fabric protocol are
-given in the Interface Specification.
+given in the Interface Specification. This is release 1.0, and its open items
+are listed under Known issues.
 
 ```
                  +----------------------------------------------------------------+
