@@ -112,8 +112,9 @@ buffers   ``agl_line_buffer``  1,309 with 19 macros  1,929        1,217         
 =================
 
 ``make pnr`` passes for the front end, ordering, fabric, merge and control
-units. It has not passed for the whole block, because the snoop, read and
-buffers units have not finished detailed routing in any attempt.
+units. It has not passed for the whole block. The snoop unit routes with two
+DRC violations left, and the read and buffers units have not finished
+detailed routing in any attempt.
 
 4.1 Units that pass
 -------------------
@@ -140,28 +141,36 @@ paths under half-cycle budgets, and pass with the budgets of section 2. The
 front end passed on its third attempt, the first under these budgets to reach
 the end of detailed routing.
 
-4.2 Units that did not finish
------------------------------
+4.2 Units that do not pass
+--------------------------
 
-The state of the other three units is listed below. Each ran on two threads.
-Setup slack is at the WC corner after global routing, and the violation count
-is the router's count after its last finished pass. The report check was not
-run on them, so their unrouted net and DRC counts are not known.
+The other three units are listed below. Each ran on two threads. The snoop
+unit finished its second attempt, and its figures come from ``make pnr`` and
+its report check. For the read and buffers units, setup slack is at the WC
+corner after global routing, the violation count is the router's count after
+its last finished pass, and the report check was not run.
 
-========= ======== ============== ===================== ======== ========== =========== =====================================================================================
-Unit      Attempts Die (um)       Cells placed          WC setup Violations Memory (GB) State at the end of the last attempt
-========= ======== ============== ===================== ======== ========== =========== =====================================================================================
-snoop     2        about 81.4     19,886                +2.0     SNOOP_VIOL SNOOP_MEM   SNOOP_STATE
-read      2        about 95.6     25,412                +525.7   READ_VIOL  READ_MEM    READ_STATE
-buffers   5        136.8 x 136.8  20,715 with tap cells +182.9   1,130      7.0         stopped by the kernel for lack of memory in the second router pass, after 86 min of detailed routing
-========= ======== ============== ===================== ======== ========== =========== =====================================================================================
+========= ======== ============== ===================== ======== ======= ======== ======= ========== =========== ===========================================================================================
+Unit      Attempts Die (um)       Cells placed          WC setup WC hold BC setup BC hold Violations Memory (GB) State at the end of the last attempt
+========= ======== ============== ===================== ======== ======= ======== ======= ========== =========== ===========================================================================================
+snoop     2        about 81.4     19,886                +30.8    +30.0   +143.5   +23.1   2          6.7         every net routed and timing met in 158 min, with two spacing violations left at the die edge
+read      2        about 95.6     25,412                +525.7                              6,104      6.0         in the second router pass when the work ended, after 110 min of detailed routing
+buffers   5        136.8 x 136.8  20,715 with tap cells +182.9                              1,130      7.0         stopped by the kernel for lack of memory in the second router pass, after 86 min of detailed routing
+========= ======== ============== ===================== ======== ======= ======== ======= ========== =========== ===========================================================================================
 
-The snoop unit ends its query compare at the 0.22 point of the cycle, which
-left +18.2 ps after global routing in its first attempt and +2.0 ps in its
-second, whose RTL adds the pending age tree. Its first attempt was stopped by
-hand with 6,368 violations after the first router pass. In the first attempt
-of the read engine, detailed routing had 337 violations left after its second
-pass when the work ended.
+The two violations of the snoop unit are metal spacing faults on M5 at the
+lower die edge, between the ``clk_i`` pin and the ``line_i[29]`` and
+``line_i[30]`` pins placed beside it. The router could not clear them in its
+stubborn-tile passes. A pin placement that keeps the clock pin apart from the
+bus pins should remove them, and it has not been tried. The unit ends its
+query compare at the 0.22 point of the cycle, which left +18.2 ps after global
+routing in its first attempt and +2.0 ps in its second, whose RTL adds the
+pending age tree, and +30.8 ps after detailed routing. Its first attempt was
+stopped by hand with 6,368 violations after the first router pass.
+
+In the first attempt of the read engine, detailed routing had 337 violations
+left after its second pass when that work ended. In the second, the router
+was paused for an hour to keep the machine's memory for the other units.
 
 The buffers unit needed four runs to get past global routing. The first, on an
 earlier revision, ended in clock-tree synthesis, where hold repair at the
@@ -184,6 +193,7 @@ since. The buffers were first given their floorplan at revision 765f307.
 5. Memory and Run Time
 ======================
 
-A unit of about 20,000 cells needs about 6 GB in detailed routing, so a
+A unit of about 20,000 cells needs 6 to 7 GB in detailed routing, so a
 machine with 24 GiB holds three such runs at a time beside the test builds.
-Each run takes one to two hours on two threads at a load average of 10 to 17.
+Four routes and a synthesis beside them ran out of memory. Each run takes
+one and a half to three hours on two threads at a load average of 8 to 19.
