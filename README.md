@@ -108,7 +108,7 @@ The results are listed below. The revision is the commit whose RTL was measured.
 | Full-size synthesis (no negative setup slack at 2.604 ns) | 916,916 cells, 117,931 um2 with 19 macros, 99,982 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +744.0 ps (control). Per unit: front end +961.6, ordering +849.2, snoop +1,022.1, read +1,035.3, fabric +1,205.3, merge +1,269.2, buffers +1,547.4, control +744.0 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,421.8 ps. Read in 1 minute, mapped in 55 minutes with the area script beside five unit layouts, 2.5 GB peak | `make synth` | 97c75b8 |
 | Reduced synthesis (32/32/64/64/32 sizes, speed script) | 225,703 cells, 35,010 um2 with 19 macros, 31,886 flops, worst setup slack +736.1 ps (ordering). Per unit: front end +1,058.2, ordering +736.1, snoop +1,283.5, read +940.8, fabric +1,159.8, merge +1,461.0, buffers +1,712.0, control +918.4 ps. No data endpoint fails and every output is driven by a flop. 14 minutes in all | `make synth-reduced` | 26ed841 |
 | Age matrix alone at 128 entries | 98,300 cells and 8,128 flops, against 180,989 cells and 16,384 flops before the single-triangle rework | `make age-area` | b1762d1, and 976fe15 before it |
-| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC) | the ordering (6,289 cells), merge (4,540), control (5,139) and fabric (17,470) units pass, with worst WC setup +71.9 ps and worst hold +14.5 ps. The read engine (+405.4 ps WC setup after global routing) and the buffers (+182.9 ps) were still in detailed routing when the figures were taken. The front end (+80.2 ps) and the snoop unit (+18.2 ps) did not finish detailed routing, so `make pnr` has not passed for the whole block. Details are in the Physical Layout document, section 4 | `make pnr` | 5b226f7, fabric 9cd50cb, buffers 765f307 |
+| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC) | the front end (21,569 cells), ordering (6,289), fabric (17,572), merge (4,540) and control (5,139) units pass, with worst WC setup +71.9 ps and worst hold +14.5 ps. The snoop unit routes every net and meets timing (WC setup +30.8 ps, hold +23.1 ps) but leaves two DRC violations. The read engine (+525.7 ps WC setup after global routing) and the buffers (+182.9 ps) did not finish detailed routing, so `make pnr` has not passed for the whole block. Details are in the Physical Layout document, section 4 | `make pnr` | 97c75b8, ordering, merge and control 5b226f7 with the same RTL |
 | Netlist simulation | netlist of the top at the layout sizes (87,834 cells) in Icarus: started from unknown state, all 17 control outputs are known in every one of 205 sampled cycles from the fourth reset cycle on, and `test_incr_full_lines` (91 s) and `test_read_behind_strict_write` (180 s) pass through the home and reference models. 12 minutes in all | `make gls` | 6c64c79 |
 
 ## Known issues
@@ -121,7 +121,7 @@ Each entry below is a failing test, a missed target, an unmet check or a known w
 | CI time | The last `.ci/run` passed in 72 minutes on this 8-core machine beside three unit layouts and other runs, over the half-hour aim, and the run before it, with two layouts beside it, took 45 minutes. A quiet machine and a 2-core machine have not been timed, and a 2-core machine may come near the two-hour limit. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | equal ages in the reissue order | Section 3.7 of the Interface Specification reissues a write before a read of the same age. The age hold tests accept equal ages in either order, and no test checks the write-first rule. |
-| layout | `make pnr` has not passed for the front end and the snoop unit. The router of the front end was stopped by the kernel for lack of memory in its first pass and that of the snoop unit by hand in its second, both after global routing at positive setup slack (+80.2 and +18.2 ps WC). The read engine and the buffers were still in detailed routing when the figures were taken (+405.4 and +182.9 ps WC setup after global routing). Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
+| layout | `make pnr` has not passed for three units after two or more attempts each. The snoop unit (second attempt) routes every net and meets setup and hold at WC and BC, but leaves two M5 spacing violations between the `clk_i` pin and two `line_i` pins at the die edge, which a pin placement that keeps them apart should remove. The read engine (second attempt, +525.7 ps WC setup after global routing, 6,104 violations after the first router pass) and the buffers (fifth attempt, +182.9 ps, 1,130 violations, stopped by the kernel for lack of memory) did not finish detailed routing. Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | One live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the delivery bound of the reorder buffer only at two trackers. A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states that the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | A merge done that arrives after a drop is outside the environment of the ordering proof (the merge engine excludes it, and simulation checks it). The ordering proof and unit bench query only trackers that hold or receive a grant, while the snoop unit also queries a tracker whose record was still requesting at the lookup (force and drop stay low and the answer is `RELEASED`), which is reasoned, not proved. |
