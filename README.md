@@ -87,7 +87,7 @@ Most top-level tests run at reduced sizes (32 write and read trackers, 64 record
 
 ## Measured results
 
-The results are listed below. The revision is the commit whose RTL was measured. Where the run's own revision was not noted, the cell names the commit that recorded the figure, marked "recorded", and the run was made on that commit's RTL or an earlier one. The RTL of revision 97c75b8 is the release RTL, and later commits change only documents and tests. The performance runs use the full-size default build, cover at least 20,000 lines each and assert their targets.
+The results are listed below. The revision is the commit measured. The RTL of revision 97c75b8 is the release RTL, and later commits change only documents, tests and models. The age matrix figure comes from an earlier revision, and only the assertions of that module have changed since. The performance runs use the full-size default build, cover at least 20,000 lines each and assert their targets.
 
 | Check or target | Result | Make target | Revision |
 |---|---|---|---|
