@@ -93,7 +93,10 @@ taken from the clock at a macro rather than from the clock port.
 ``make pnr-synth`` gives the cell count and port bits of each unit, the pairs
 of input and output buses joined without a register, and the worst setup slack
 before placement at the slow corner under the budgets of section 2. The
-figures listed below are from revision bdbac70.
+figures listed below are from revision bdbac70. The snoop, read and fabric
+units have gained the pending age logic since, and ``make pnr-synth`` has not
+been run on them again. Their placed cell counts at the release RTL are given
+in section 4.
 
 ========= ==================== ===================== ============ ============= ============= ==================
 Unit      Module               Cells                 Port bits in Port bits out Through pairs Worst slack (ps)
