@@ -99,6 +99,17 @@ class Case:
     def start_stream(self):
         self.stream.start(self.model.count)
 
+    async def young_write_held(self):
+        """Start the stream with its write of age 32,767 held at the home, up to the hold point."""
+        self.start_stream()
+        young_line = self.stream.line_of_age(YOUNG_AGE)
+        self.stream.single(YOUNG_AGE, YOUNG_ID)
+        self.home.hold_next.add(young_line)
+        await self.hold_reached()
+        young = self.model.request("write", young_line)
+        check(young.age == YOUNG_AGE and self.home.holding(young_line), f"{young} not held at the home")
+        return young, young_line
+
     async def hold_reached(self):
         await self.env.until(lambda: self.model.count == HOLD_COUNT, 3 * STREAM_WRITES)
         await self.env.wait_cycles(HELD_CYCLES)
@@ -177,13 +188,7 @@ async def test_age_hold_read_behind_strict(dut):
     check(read.age == strict.age, f"{read} accepted after {strict}")
 
     # The stream, its write of age 32,767 left unanswered
-    case.start_stream()
-    young_line = case.stream.line_of_age(YOUNG_AGE)
-    case.stream.single(YOUNG_AGE, YOUNG_ID)
-    home.hold_next.add(young_line)
-    await case.hold_reached()
-    young = case.model.request("write", young_line)
-    check(young.age == YOUNG_AGE and home.holding(young_line), f"{young} not held at the home")
+    young, young_line = await case.young_write_held()
 
     # The younger write is retried first
     home.retry_held(young_line)
@@ -218,13 +223,7 @@ async def test_age_hold_unanswered_write(dut):
     home.hold_next.add(line_of(held_addr))
     held = await case.write(held_addr, relaxed=False)
 
-    case.start_stream()
-    young_line = case.stream.line_of_age(YOUNG_AGE)
-    case.stream.single(YOUNG_AGE, YOUNG_ID)
-    home.hold_next.add(young_line)
-    await case.hold_reached()
-    young = case.model.request("write", young_line)
-    check(young.age == YOUNG_AGE and home.holding(young_line), f"{young} not held at the home")
+    young, young_line = await case.young_write_held()
     check(home.holding(line_of(held_addr)), f"{held} not held at the home")
 
     # Both are retried, the younger first
