@@ -551,8 +551,9 @@ Faults are never cached.
 A fill writes one entry per cycle. It first removes every entry of the same
 device whose page overlaps the new one, so an IOVA never has two entries of
 one device. A fill never replaces or removes an entry that a lookup has
-matched and not yet used, and waits a cycle instead, so every hit returns the
-translation of the entry it matched. Which other entry a fill replaces is not
+matched and not yet used, which includes an entry matched by a compare in the
+fill's own cycle. It waits instead, for as many cycles as that takes, so every
+hit returns the translation of the entry it matched. Which other entry a fill replaces is not
 specified, and tests must not depend on it. Invalidation holds back fills
 further (section 7.2).
 
@@ -724,7 +725,9 @@ entry that was valid at its start is cleared, no cache fill is written, and a
 one-bit epoch flips at its end. Every transaction takes the epoch current in
 the cycle its IOTLB lookup began, or its latest walk began where it walks. A
 walk of the old epoch still delivers its result to its followers, but fills no
-cache, its intermediate fills included, and no request joins it.
+cache, its intermediate fills included, and no request joins it. A fill that
+is waiting when a command runs is dropped, because the one-bit epoch of a
+later command could match it again.
 
 The command completes once the three conditions below have held in turn.
 Completion clears BUSY and sets INV_STATUS.DONE. Translation, walks and
@@ -884,10 +887,10 @@ effect before or after the termination, and both outcomes are allowed.
 -----------------
 
 The registers sit on APB4 at the offsets below. Every access completes with
-PREADY high in its access phase. An access to an unmapped offset and a write
-to a read-only register are answered PSLVERR, read zero and write nothing. A
-reserved INV_CMD code and an INV_CMD write while BUSY is set are also answered
-PSLVERR. A read of a write-only register returns zero without error. Bits not
+PREADY high in its access phase once reset has ended (section 11). An access
+to an unmapped offset and a write to a read-only register are answered
+PSLVERR, read zero and write nothing. A reserved INV_CMD code and an INV_CMD
+write while BUSY is set are also answered PSLVERR. A read of a write-only register returns zero without error. Bits not
 listed read zero and ignore writes. A cleared PSTRB bit leaves its byte of a
 read-write register unchanged and writes no ones to its byte of a
 write-one-to-clear field. A write-only register acts on every write and takes
@@ -1018,9 +1021,12 @@ counters, and returns every register to its reset value. The downstream slave
 and the table memory must be reset with the IOMMU, because a response to a
 dropped transaction would otherwise find no transaction to match.
 
-A transfer may be presented in the first cycle after reset. AWREADY and
-ARREADY rise no later than the fourth rising edge at which ``rst_ni`` is high,
-and APB accesses complete from the first cycle after reset. WREADY follows
+A transfer may be presented in the first cycle after reset. AWREADY,
+ARREADY and PREADY are flops that are cleared by the reset and set in the
+first cycle after it, so each rises no later than the fourth rising edge at
+which ``rst_ni`` is high. An APB access whose access phase starts earlier is
+held with PREADY low until then, and every later access completes in its
+first access-phase cycle. WREADY follows
 section 6.3, so it rises once the AW of the beat has left the head. After
 reset translation is off in abort mode, so every transaction faults DISABLED
 until software writes CTRL.
@@ -1096,9 +1102,236 @@ downstream B or R handshake to the upstream valid being high within 2 cycles.
 14. Invalidation Model
 ======================
 
-Invalidation against walks in flight and queued transactions is checked with a
-Murphi model. The model, the decisions taken for it and its results are
-described in this section.
+14.1 The model
+--------------
+
+Invalidation against walks in flight and queued transactions is checked with
+rumur on a model that steps the IOMMU one clock cycle per rule. The model has
+one device with two 4 KiB pages, a translation queue of two entries per
+channel, an IOTLB of two entries, one walk slot and one walk cache entry. The
+walk cache entry stands for the stage-1 walk cache and the stage-2 TLB. The
+tables hold a version number for each page. Software raises the version of a
+page to change its mapping, then writes one command and waits for it to
+complete. A transaction's data is the version it was translated with. The
+commands are DEVICE_IOVA of page 0, DEVICE_IOVA of page 1, ALL and SYNC.
+
+Each cycle chooses its inputs: a new AW, a new AR, the walk taking its next
+step, the delivery upstream of the oldest response of each channel, and the
+entry that a fill replaces. Every decision in a cycle reads the state at the
+start of that cycle, and its results take effect at the end, as flops do. The
+model holds the parts below and applies them in the order of the hardware.
+
+* The IOTLB lookup takes two cycles. The compare cycle registers the hit and
+  the transaction's epoch, and the select cycle reads the hit entry's
+  translation, which a command may have cleared in the meantime.
+* A walk reads the tables once, with any latency, and takes the version from
+  the walk cache entry when that entry holds its page. Any number of cycles
+  later it writes its intermediate fill, and in the next cycle it broadcasts
+  its result and tries its IOTLB fill. The slot stays busy until the fill is
+  written or dropped.
+* A fill removes the entry of its page and writes any entry that no lookup
+  has matched and not yet used (section 5.1). A fill that cannot be written
+  waits and is tried again in each later cycle.
+* One walk request is granted per cycle, by join or by a free slot, as
+  section 5.3 gives.
+* Each queue forwards its head in acceptance order once it is translated and
+  fewer than two of its channel's transactions are without a response. Every
+  write is strict, and an AR head waits while a write accepted before it, or
+  at the same edge, is still in the AW queue (section 6.2).
+* Responses return in order on each channel, with any latency. The downstream
+  latency and the upstream handshake are one step, so a response leaves the
+  forwarded counter when it is delivered upstream.
+* The command runs in the cycle after its write, as section 7.2 gives. Its
+  drain counters are loaded in the first cycle that starts with no entry of
+  the old epoch in either queue, and it completes in the first cycle that
+  starts with both drain counters at zero.
+
+The model checks the properties below. Each is an invariant or an assertion
+of the step in which the event happens.
+
+* A transaction accepted after the edge at which a command was written is
+  never forwarded with a version that the command removed.
+* No transaction is forwarded after a command completes with a version that
+  the command removed.
+* When a command completes, no transaction forwarded before the command ran,
+  and none with a version that it removed, is still without its response.
+* Every accepted transaction is in exactly one place: a queue, the forwarded
+  transactions of its channel, or delivered. None is forwarded twice or
+  responded twice, and once the model has drained, every accepted transaction
+  has been forwarded and responded exactly once.
+* A lookup selects an entry of its own page.
+* No page has two valid IOTLB entries.
+* A follower always waits on a live walk, so it cannot miss its broadcast.
+* A fill held for a lookup belongs to the current epoch.
+* A drain counter never exceeds the responses outstanding on its channel.
+* From every reachable state the drained state stays reachable, with both
+  queues empty, no response outstanding, the walk slot free and no command in
+  progress. This finds deadlock, a command that never completes and a lost
+  transaction.
+
+Each configuration also has cover points, and a run in which an enabled one is
+never reached fails. They cover a walk that ends in the command cycle, a walk
+of the old epoch in flight, a miss waiting behind a walk of the old epoch on
+its page, a select of an entry the command cleared, a fill waiting for a
+lookup, drain counters waiting for a response, a removed version queued and
+outstanding while a command runs, a new-epoch head forwarded while the command
+waits for the other queue, a read held behind an older write, and a second
+command.
+
+14.2 Decisions made for the model
+---------------------------------
+
+Writing the model needed the decisions below. The first four change or
+sharpen the rules of this specification.
+
+* A fill must not replace or remove an entry that a compare in the fill's own
+  cycle matches, as well as one set in a registered hit vector. The compare
+  registers its hit at the end of that cycle and the select reads the entry in
+  the next, so excluding only the registered hit vectors leaves the case of
+  review finding I2. A fill in the select cycle is harmless, because the
+  select reads the entry as it was at the start of that cycle. The first
+  version of the model had only the registered hit vectors and failed in 11
+  steps: a fill of page 0 replaced the entry of page 1 in the compare cycle of
+  a read of page 1, which then selected page 0's translation.
+* A walk that broadcasts in the current cycle takes no new follower, because
+  a follower registered at the end of that cycle would wait for a broadcast
+  that has already gone. The request walks on its own (section 12).
+* The drain counters are loaded with the forwarded counters' values after the
+  load cycle, so a response delivered in the load cycle is not counted. A
+  count that included it would wait for a response that never comes once
+  traffic stops, and the command would never complete.
+* A fill that waits is dropped in the first cycle in which its walk's epoch is
+  no longer current. The epoch has one bit, so a fill held across two commands
+  would match the epoch again and write a translation read before both.
+  Completion does not wait for a held fill, so only this rule stops it. A
+  stale use from such a fill needs a fourth transaction, accepted after the
+  second command, which neither configuration has, so the model checks the
+  rule itself: a held fill always belongs to the current epoch.
+* A request takes the epoch of its compare cycle, and takes the current epoch
+  again whenever it is granted a slot or joins. A request that waits for a
+  slot with the old epoch holds the command until it is granted.
+* The walk grant serves the oldest request that can be served. With one slot,
+  the oldest request gets a free slot, and while a walk of the current epoch
+  is live the oldest request of its page joins it. A slot freed in a cycle is
+  granted from the next cycle.
+* The transactions forwarded in the load cycle are counted by the drain
+  counters. They belong to the new epoch, so counting them only delays
+  completion.
+* The intermediate fill holds the version read some cycles before it, not the
+  version in the tables when it is written. A first version of the model wrote
+  it in the cycle of the read, so a walk of the old epoch could only fill what
+  the new tables held, and removing the rule that stops its intermediate fill
+  went unnoticed.
+* Software changes the tables only while no command is in progress. With one
+  device and one VMID, DEVICE, VMID and VMID_IPA clear the same entries of the
+  model as ALL, so ALL stands for them.
+* AWREADY and ARREADY follow the queue count at the start of the cycle,
+  downstream AWREADY and ARREADY are always high, and each channel carries
+  one AXI ID.
+
+14.3 Results
+------------
+
+The model is run by ``make model`` beside the bridge's models, and
+``make model MODEL_RUNS=iommu_inv.m`` runs only its configurations. Each run
+uses two threads and is stopped at five minutes, and a stopped run fails. The
+figures below come from one run of ``make model MODEL_RUNS=iommu_inv.m`` with
+every check of section 14.1 and every cover point, which took 4 minutes 56
+seconds with the verifier builds on a shared machine whose load average was
+between 15 and 21 on eight cores. The time is that of the check alone, without
+building the verifier.
+
+========= ====== ===== ======== ======= ========= =========== ===== ======
+Run       Writes Reads Commands Changes States    Rules fired Time  Result
+========= ====== ===== ======== ======= ========= =========== ===== ======
+inv_read  1      2     2        1       1,058,810 3,484,896   150 s pass
+inv_write 2      1     2        1       1,056,904 3,469,748   131 s pass
+========= ====== ===== ======== ======= ========= =========== ===== ======
+
+The columns give the transactions accepted on AW and on AR in a run, the
+commands, and the mapping changes. Software may issue any of the four commands
+in both runs. With one change and two commands, the change can come before
+the first command or between the two, so a transaction, walk or fill that
+outlived the first command would meet the second with its epoch bit current
+again.
+
+A run with two writes and two reads did not fit. With every check, two
+commands and every event, an earlier version of the model was stopped at five
+minutes after about 6.9 million states. With one DEVICE_IOVA command and
+without the check that the drained state stays reachable, the model as it
+stood before its last two invariants were added explored 2,612,982 states in
+182 s, and 2,357,846 states in 207 s without the walk cache, at a load average
+of about 15. Both were too close to the limit,
+so no run has both queues full at once.
+
+Every configuration leaves out the items below.
+
+* Faults, permission checks and the second walk of a follower of another
+  access kind, containment, local responses and write data.
+* More than one device, VMID or AXI ID per channel, pages other than 4 KiB,
+  and more than one walk slot.
+* More than one mapping change per run, and table changes while a command is
+  in progress.
+* Backpressure on the downstream address channels, and a response delay
+  between the downstream and the upstream handshake.
+
+14.4 Deliberate test bugs
+-------------------------
+
+Each rule below was removed in a copy of the model to show that the model
+catches it. These copies are deliberate test bugs and are not part of the
+product. ``make model-faulty MODEL_BUGS=iommu_inv.m`` runs only these copies,
+and it took 3 minutes 33 seconds at the load given in section 14.3. Each copy
+was run in inv_read and failed with a counterexample. The trace length counts
+the rules fired after reset, software steps included.
+
+====================================================== ========== ========================================================== =====
+Rule removed                                           Name       Check that fails                                           Trace
+====================================================== ========== ========================================================== =====
+no fill in the command cycle (review finding I3)       cmd_fill   translation removed by a command written before acceptance 12
+a walk of the old epoch fills no IOTLB entry           old_fill   translation removed by a command written before acceptance 12
+a walk of the old epoch writes no intermediate fill    old_step   completion with a removed translation outstanding          14
+no request joins a walk of the old epoch               old_join   translation removed by a command written before acceptance 17
+no request joins a walk in its broadcast cycle         end_join   follower without a live walk                               7
+a lookup takes the epoch of its compare cycle          late_epoch completion with a removed translation outstanding          14
+a fill spares an entry matched in its own cycle (I2)   hit_vector selected IOTLB entry of another page                       17
+completion waits for the old epoch to leave the queues old_queued completion with a removed translation outstanding          9
+completion waits for the drain counters                no_drain   completion before an earlier forward was responded         11
+the drain load leaves out the load cycle's delivery    drain_load drain counter within the outstanding responses             11
+a held fill of the old epoch is dropped                held_fill  held fill of the current epoch                             9
+the head leaves the queue when it is forwarded         twice      every accepted transaction held once                       8
+====================================================== ========== ========================================================== =====
+
+The copies for review finding I3, the old epoch's fills and the join of the
+old epoch let a translation read before the table change reach the IOTLB or
+the walk cache after the command, or reach a request of the new epoch. A
+transaction that uses it is then forwarded after the command, or is still
+outstanding when the command completes. The copy in which a lookup takes the
+epoch of its select cycle lets a read that compared in the command cycle, and
+hit an entry that the command cleared, count as new, so the command completes
+while that read's response is outstanding. The copy for I2 is the
+counterexample of section 14.2. The copy that joins in the broadcast cycle
+leaves the request following a walk that has already ended. The copy that
+loads the drain counters before the load cycle's delivery counts one response
+too many. An earlier run of that copy, before the drain check of section 14.1
+was added, failed the check that the drained state stays reachable after 193
+s, with a trace of 11 steps in which the command never completes. The copy
+that keeps a held fill of the old epoch holds it past the command. The copy
+that forwards the AR head without removing it forwards it a second time.
+
+The counterexamples that show a rule of the design are to become the directed
+tests below. The rules of the other copies are stated in sections 5.1, 5.3 and
+7.2, and their tests are planned in section 15.
+
+========== ======================================================================================================================================================================================== ===========================================================================================
+Name       Stimulus                                                                                                                                                                                 Expected
+========== ======================================================================================================================================================================================== ===========================================================================================
+hit_vector a full IOTLB, a walk whose fill cycle is known from a fixed table latency, and a read of each resident page presented so that its compare cycle is the fill cycle, swept over every page each read returns the PA of its own page, and the filled page goes to its own PA afterwards
+end_join   a read that misses on a page whose walk broadcasts in the read's select cycle, swept over the cycles around the broadcast                                                                the read is forwarded with the page's PA and nothing hangs
+late_epoch a read of a warm page accepted at the edge of an INV_CMD write that removes the page, with RREADY held low                                                                               BUSY stays set until the read's response has been delivered upstream
+drain_load SYNC with one forwarded transaction whose response is delivered upstream in the cycle after the last old-epoch entry leaves, swept over the cycles around it, and no later traffic       BUSY clears with no further traffic
+held_fill  reads of page P in every cycle, so that a fill of P waits, while a write to P walks after a permission upgrade, then a change of P and two DEVICE_IOVA commands of P                     after the second command completes, P goes to its new PA
+========== ======================================================================================================================================================================================== ===========================================================================================
 
 15. Test Plan
 =============

@@ -801,6 +801,8 @@ class MmuModel:
 
     def settle(self, txn, outcome):
         """Fix which of several allowed terminations happened."""
+        if txn.outcome == outcome:
+            return
         if outcome not in self.allowed_terminations(txn):
             raise CheckError(f"{txn} settled as {describe(outcome)}, which was not allowed")
         txn.outcome = outcome

@@ -38,6 +38,8 @@ configs=(
   "msg_phtread  iocb_msg.m   NW1=1 NL=2 NRES=4 DQD=1 PHANTOM=1 READS=1 RDLAST=1 RDSHORT=0 RELAXED=1 PARTIAL=0 ERRORS=0 TIMEOUTS=1 SPURIOUS=0 POISON=0 COMPERR=0 FAULTS=1 CLEARS=1 CLEARREAD=0 PROGRESS=1"
   "msg_threerlx iocb_msg.m   NS=3 NW1=0 NL=2 NRES=4 DQD=1 PHANTOM=0 READS=2 RDLAST=0 RDSHORT=0 RELAXED=1 PARTIAL=0 ERRORS=1 TIMEOUTS=0 SPURIOUS=0 POISON=0 COMPERR=0 FAULTS=3 CLEARS=3 CLEARREAD=1 PROGRESS=1"
   "pipe         iocb_pipe.m"
+  "inv_read     iommu_inv.m  WRITES=1 READS=2 CHANGES=1 COMMANDS=2 ALLCMD=1 SYNCCMD=1 WCACHE=1 PROGRESS=1"
+  "inv_write    iommu_inv.m  WRITES=2 READS=1 CHANGES=1 COMMANDS=2 ALLCMD=1 SYNCCMD=1 WCACHE=1 PROGRESS=1"
 )
 
 # ============================================================================
@@ -93,6 +95,9 @@ check() {
   fi
   local reason steps missed
   reason=$(grep -A3 "error trace for the error" "$log" | grep -m1 -v -E 'error trace|^\s*$' | sed 's/^\s*//')
+  if [ -z "$reason" ]; then
+    reason=$(grep -m1 -E '^\s*liveness property ".*" violated' "$log" | sed -E 's/^\s*//; s/:$//')
+  fi
   missed=$(grep -E '^\s*cover ".*" not hit' "$log" | sed -E 's/^\s*cover "(.*)" not hit/\1/' | paste -sd ';' -)
   if [ -z "$reason" ] && [ -n "$missed" ]; then
     echo "$name: FAIL, cover not reached: $missed, ${figures:-no figures}, $seconds s, see $log"
@@ -107,10 +112,21 @@ check() {
 # Runs
 # ============================================================================
 
+# Runs are chosen by name or by model file, from the arguments or else from
+# MODEL_RUNS, and every run is made when neither names any.
+read -r -a chosen <<< "${*:-${MODEL_RUNS:-}}"
 status=0
+for word in "${chosen[@]}"; do
+  if ! printf '%s\n' "${configs[@]}" | awk -v w="$word" '$1 == w || $2 == w { f = 1 } END { exit !f }'; then
+    echo "$word: FAIL, no run or model of that name"
+    status=1
+  fi
+done
+
 for entry in "${configs[@]}"; do
   read -r -a fields <<< "$entry"
-  if [ $# -gt 0 ] && [[ " $* " != *" ${fields[0]} "* ]]; then
+  if [ ${#chosen[@]} -gt 0 ] && [[ " ${chosen[*]} " != *" ${fields[0]} "* ]] \
+     && [[ " ${chosen[*]} " != *" ${fields[1]} "* ]]; then
     continue
   fi
   check "${fields[@]}" || status=1
