@@ -23,7 +23,9 @@ A unit passes when every net is routed, the router reports no DRC violation,
 and neither setup nor hold slack is negative at the WC and BC corners with the
 2.604 ns clock. Each die is sized for 40% utilization, except the buffers unit,
 which is sized for 30% with 4 um channels around its register-file macros.
-Pins are placed on M4 and M5 at up to one per track.
+Pins are placed on M4 and M5 at up to one per track. The clock pin of the
+snoop unit is fixed at the middle of the lower edge, and no other pin is
+placed within 2 um of it (``syn/pnr/snoop_pins.tcl``).
 
 Each unit is laid out alone, so the paths between units are covered only by
 the port budgets of section 2. The register-file macro has one timing model,
@@ -114,10 +116,9 @@ buffers   ``agl_line_buffer``  1,309 with 19 macros  1,929        1,217         
 4. Layout Results
 =================
 
-``make pnr`` passes for the front end, ordering, fabric, merge and control
-units. It has not passed for the whole block. The snoop unit routes with two
-DRC violations left, and the read and buffers units have not finished
-detailed routing in any attempt.
+``make pnr`` passes for the front end, ordering, fabric, merge, control and
+snoop units. It has not passed for the whole block, because the read and
+buffers units have not finished detailed routing in any attempt.
 
 4.1 Units that pass
 -------------------
@@ -137,6 +138,7 @@ ordering  2        48.0 x 48.0  6,486        6,289       0        0   +71.9    +
 fabric    3        71.3 x 71.3  15,988       17,572      0        0   +204.4   +33.4   +427.4   +33.5   104        5.5          2
 merge     2        40.3 x 40.3  4,749        4,540       0        0   +223.1   +22.1   +382.9   +40.5   75         1.9          1
 control   2        42.4 x 42.4  5,287        5,139       0        0   +187.8   +14.5   +256.4   +34.2   85         2.0          1
+snoop     3        81.4 x 81.4  19,886       19,778      0        0   +29.6    +19.1   +156.5   +26.6   95         6.7          2
 ========= ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
 
 The ordering, merge and control units failed setup on their input-to-output
@@ -144,32 +146,37 @@ paths under half-cycle budgets, and pass with the budgets of section 2. The
 front end passed on its third attempt, the first under these budgets to reach
 the end of detailed routing.
 
+The snoop unit passed on its third attempt. Its second attempt routed
+every net and met setup and hold at both corners (WC setup +30.8 ps, WC
+hold +30.0 ps, BC setup +143.5 ps, BC hold +23.1 ps), but left two M5 metal
+spacing violations at the lower die edge. They lay between the ``clk_i`` pin
+and the ``line_i[29]`` and ``line_i[30]`` pins, which the pin placer had put
+one track to either side of it, and the router could not clear them in its
+stubborn-tile passes. For the third attempt the clock pin was fixed alone at
+the middle of the lower edge (section 1), with its nearest pins 2.0 um away.
+The router then ended its seventh pass with no violation. The first attempt
+was stopped by hand with 6,368 violations after the first router pass.
+
+The worst setup path of the snoop unit runs from the query register to
+``snp_query_valid_o``, whose query compare must end by the 0.22 point of the
+cycle. After global routing it had +18.2 ps in the first attempt, +2.0 ps in
+the second, whose RTL adds the pending age tree, and +1.5 ps in the third.
+After detailed routing it had +30.8 ps in the second attempt and +29.6 ps in
+the third.
+
 4.2 Units that do not pass
 --------------------------
 
-The other three units are listed below. Each ran on two threads. The snoop
-unit finished its second attempt, and its figures come from ``make pnr`` and
-its report check. For the read and buffers units, setup slack is at the WC
-corner after global routing, the violation count is the router's count after
-its last finished pass, and the report check was not run.
+The other two units are listed below. Each ran on two threads. Setup slack
+is at the WC corner after global routing, the violation count is the router's
+count after its last finished pass, and the report check was not run.
 
 ========= ======== ============== ===================== ======== ======= ======== ======= ========== =========== ===========================================================================================
 Unit      Attempts Die (um)       Cells placed          WC setup WC hold BC setup BC hold Violations Memory (GB) State at the end of the last attempt
 ========= ======== ============== ===================== ======== ======= ======== ======= ========== =========== ===========================================================================================
-snoop     2        about 81.4     19,886                +30.8    +30.0   +143.5   +23.1   2          6.7         every net routed and timing met in 158 min, with two spacing violations left at the die edge
 read      2        about 95.6     25,412                +525.7                              6,104      6.0         in the second router pass when the work ended, after 110 min of detailed routing
 buffers   5        136.8 x 136.8  20,715 with tap cells +182.9                              1,130      7.0         stopped by the kernel for lack of memory in the second router pass, after 86 min of detailed routing
 ========= ======== ============== ===================== ======== ======= ======== ======= ========== =========== ===========================================================================================
-
-The two violations of the snoop unit are metal spacing faults on M5 at the
-lower die edge, between the ``clk_i`` pin and the ``line_i[29]`` and
-``line_i[30]`` pins placed beside it. The router could not clear them in its
-stubborn-tile passes. A pin placement that keeps the clock pin apart from the
-bus pins should remove them, and it has not been tried. The unit ends its
-query compare at the 0.22 point of the cycle, which left +18.2 ps after global
-routing in its first attempt and +2.0 ps in its second, whose RTL adds the
-pending age tree, and +30.8 ps after detailed routing. Its first attempt was
-stopped by hand with 6,368 violations after the first router pass.
 
 In the first attempt of the read engine, detailed routing had 337 violations
 left after its second pass when that work ended. In the second, the router
@@ -188,10 +195,13 @@ routed beside it.
 4.3 Revisions
 -------------
 
-The front end, snoop, read, fabric and buffers units were laid out from
-revision 97c75b8, whose RTL is the release RTL. The ordering, merge and
-control units were laid out from revision 5b226f7, and their RTL is unchanged
-since. The buffers were first given their floorplan at revision 765f307.
+The front end, read, fabric and buffers units were laid out from revision
+97c75b8, whose RTL is the release RTL. The ordering, merge and control units
+were laid out from revision 5b226f7, and their RTL is unchanged since. The
+buffers were first given their floorplan at revision 765f307. The first two
+attempts of the snoop unit were laid out from revision 97c75b8. Its third was
+laid out from revision f8ab17d, whose RTL and layout scripts are those of
+97c75b8, with the clock pin placement of section 1 added.
 
 5. Memory and Run Time
 ======================

@@ -101,3 +101,10 @@ export TNS_END_PERCENT     = 100
 # A unit has up to about 3,150 port bits on a small die, so pins may take
 # every routing track along the edge.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+
+# The snoop unit's clock pin landed one track from two line bus pins, and the
+# router could not clear the M5 spacing faults between them. Its clock pin is
+# fixed alone in a cleared stretch of the lower edge.
+ifeq ($(AGL_UNIT),agl_snoop_hazard)
+  export IO_CONSTRAINTS    = $(AGL_ROOT)/syn/pnr/snoop_pins.tcl
+endif
