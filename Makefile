@@ -21,10 +21,24 @@ PARAMS_default    :=
 PARAMS_no_merge   := MERGE_EN=0
 PARAMS_no_relaxed := RELAXED_EN=0
 
+# IOMMU builds: full size and the reduced size of most of its tests
+IOMMU_FILELIST := rtl/agl_iommu.f
+IOMMU_TOP      := agl_iommu
+IOMMU_BUILDS   := iommu iommu_small
+PARAMS_iommu       :=
+PARAMS_iommu_small := TXQ_DEPTH=4 TLB_ENTRIES=8 WALKS=2 CTX_ENTRIES=2 S1W_ENTRIES=2 \
+                      S2_ENTRIES=4 LOCAL_RSP=2 OUTSTANDING=8 FAULT_DEPTH=4 CONTAIN_ENTRIES=2
+
+# File list, top and waivers of a build
+is_iommu    = $(filter $(1),$(IOMMU_BUILDS))
+filelist_of = $(if $(call is_iommu,$(1)),$(IOMMU_FILELIST),$(FILELIST))
+top_of      = $(if $(call is_iommu,$(1)),$(IOMMU_TOP),$(TOP))
+waivers_of  = $(if $(call is_iommu,$(1)),rtl/agl_iommu.vlt,rtl/agl_iocb.vlt)
+
 vl_params   = $(foreach p,$(PARAMS_$(1)),-G$(p))
 sl_params   = $(foreach p,$(PARAMS_$(1)),-G $(p))
 
-.PHONY: all lint elab test coverage regress model model-faulty formal age-area synth synth-reduced mutants clean
+.PHONY: all lint elab test coverage regress model model-faulty formal age-area synth synth-iommu synth-reduced mutants clean
 
 all: lint elab test coverage formal mutants
 
@@ -32,21 +46,21 @@ all: lint elab test coverage formal mutants
 # Lint
 # ============================================================================
 
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "== verilator -Wall ($$b)"; \
-	  verilator --lint-only -Wall rtl/agl_iocb.vlt -f $(FILELIST) \
-	    --top-module $(TOP) $(call vl_params,$$b); \
-	  echo "== slang ($$b)"; \
-	  slang --quiet -f $(FILELIST) --top $(TOP) $(call sl_params,$$b); \
-	done
+lint: $(addprefix lint-,$(BUILDS) $(IOMMU_BUILDS))
 	@echo "lint: all builds clean"
+
+lint-%:
+	@echo "== verilator -Wall ($*)"
+	@verilator --lint-only -Wall $(call waivers_of,$*) -f $(call filelist_of,$*) \
+	  --top-module $(call top_of,$*) $(call vl_params,$*)
+	@echo "== slang ($*)"
+	@slang --quiet -f $(call filelist_of,$*) --top $(call top_of,$*) $(call sl_params,$*)
 
 # ============================================================================
 # Elaboration checks
 # ============================================================================
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS) $(IOMMU_BUILDS))
 	@echo "elab: all builds clean"
 
 # The slang front end ties an undriven net to x, so a module-level connection
@@ -55,7 +69,7 @@ elab-%:
 	@mkdir -p $(BUILD)/elab/$*
 	@echo "== yosys ($*)"
 	@cd $(BUILD)/elab/$* && yosys -q -l yosys.log \
-	  -p "read_slang -f $(AGL_ROOT)/$(FILELIST) --top $(TOP) --unroll-limit=1000000 $(call sl_params,$*); script $(AGL_ROOT)/syn/elab_check.ys"
+	  -p "read_slang -f $(AGL_ROOT)/$(call filelist_of,$*) --top $(call top_of,$*) --unroll-limit=1000000 $(call sl_params,$*); hierarchy -check -top $(call top_of,$*); script $(AGL_ROOT)/syn/elab_check.ys"
 	@if grep -E "^  connect .* [0-9]+'x+$$" $(BUILD)/elab/$*/elab.il; then \
 	  echo "elab: undriven nets in $*"; exit 1; fi
 	@rm -f $(BUILD)/elab/$*/elab.il
@@ -121,6 +135,10 @@ age-area:
 # script spent over half an hour on the first four units alone
 synth:
 	bash syn/synth.sh ABC_AREA=1
+
+# The full-size IOMMU, mapped with the speed script
+synth-iommu:
+	AGL_BLOCK=agl_iommu AGL_SYN_WORK=$(CURDIR)/$(BUILD)/syn_iommu bash syn/synth.sh
 
 # Reduced sizes, for a timing figure while the full size is too slow to map
 SYNTH_REDUCED := WR_TRACKERS 32 RD_TRACKERS 32 LINE_RECORDS 64 B_SLOTS 64 AR_QUEUE 32

@@ -1,10 +1,13 @@
 # ============================================================================
-# config.mk : OpenROAD flow configuration for agl_iocb
+# config.mk : OpenROAD flow configuration of one block
 # ============================================================================
 
 export PLATFORM            = asap7
-export DESIGN_NAME         = agl_iocb
-export DESIGN_NICKNAME     = agl_iocb
+
+# AGL_BLOCK names the top of the block and its file list (agl_iocb or agl_iommu)
+AGL_BLOCK                 ?= agl_iocb
+export DESIGN_NAME         = $(AGL_BLOCK)
+export DESIGN_NICKNAME     = $(AGL_BLOCK)
 
 export AGL_ROOT           ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
 
@@ -15,7 +18,7 @@ export AGL_ROOT           ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
 # simulation read.
 
 agl_expand = $(foreach line,$(shell sed -e 's/^-f /-f:/' -e 's|$${AGL_ROOT}|$(AGL_ROOT)|g' $(1)),$(if $(filter -f:%,$(line)),$(call agl_expand,$(patsubst -f:%,%,$(line))),$(line)))
-AGL_SOURCES               := $(call agl_expand,$(AGL_ROOT)/rtl/agl_iocb.f)
+AGL_SOURCES               := $(call agl_expand,$(AGL_ROOT)/rtl/$(AGL_BLOCK).f)
 
 export VERILOG_FILES       = $(filter %.sv %.v,$(AGL_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,%,$(filter +incdir+%,$(AGL_SOURCES)))

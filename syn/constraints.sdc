@@ -1,5 +1,5 @@
 # ============================================================================
-# constraints.sdc : 384 MHz clock and port delays for agl_iocb
+# constraints.sdc : 384 MHz clock and port delays of a block
 # ============================================================================
 
 # ASAP7 times in picoseconds

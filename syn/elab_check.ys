@@ -2,7 +2,7 @@
 # elab_check.ys : structural checks after elaboration
 # ============================================================================
 
-hierarchy -check -top agl_iocb
+# The hierarchy is checked against the top named by the caller
 proc
 flatten
 opt_clean

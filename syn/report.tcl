@@ -31,7 +31,9 @@ foreach pin [all_registers -data_pins] {
   }
 }
 set data_pins [concat $flop_pins $macro_pins]
-if {[llength $flop_pins] == 0 || [llength $macro_pins] == 0} {
+# A block built with register-file macros must show their pins
+set need_macros [expr {[info exists ::env(AGL_SYN_MACROS)] && $::env(AGL_SYN_MACROS)}]
+if {[llength $flop_pins] == 0 || ($need_macros && [llength $macro_pins] == 0)} {
   error "report: no flop D pins or no macro inputs found"
 }
 

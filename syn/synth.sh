@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# synth.sh : synthesize agl_iocb and time it before placement
+# synth.sh : synthesize one block and time it before placement
 # ============================================================================
 
 set -euo pipefail
@@ -16,11 +16,23 @@ if [[ -z "${FLOW_HOME:-}" || ! -f "$FLOW_HOME/Makefile" ]]; then
   exit 1
 fi
 
-units="u_front u_order u_snoop u_read u_fabric g_merge.u_merge u_buffer u_csr"
+# The bridge by default; AGL_BLOCK=agl_iommu takes the IOMMU
+block=${AGL_BLOCK:-agl_iocb}
+case $block in
+  agl_iocb)
+    units="u_front u_order u_snoop u_read u_fabric g_merge.u_merge u_buffer u_csr"
+    export AGL_SYN_MACROS=1 ;;
+  agl_iommu)
+    units="u_aw_txq u_ar_txq u_tlb u_walker u_wcache u_wroute u_resp u_csr"
+    export AGL_SYN_MACROS=0 ;;
+  *)
+    echo "synth: unknown block $block" >&2
+    exit 1 ;;
+esac
 export AGL_SYN_UNITS=$units
 
-report="$work/logs/asap7/agl_iocb/base/agl_report.log"
-flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" "$@")
+report="$work/logs/asap7/$block/base/agl_report.log"
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" AGL_BLOCK="$block" WORK_HOME="$work" "$@")
 
 "${flow[@]}" synth
 rm -f "$report"
