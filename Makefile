@@ -84,10 +84,10 @@ elab-%:
 COV_RUNS := $(BUILD)/dv/*-cov/runs $(BUILD)/unit/*-cov/runs
 
 test:
-	rm -rf $(COV_RUNS) $(BUILD)/dv/perf $(BUILD)/coverage
+	rm -rf $(COV_RUNS) $(BUILD)/dv/perf $(BUILD)/iommu/perf $(BUILD)/coverage
 	AGL_COVERAGE=1 $(PYTHON) dv/build_all.py --jobs $(JOBS)
 	@AGL_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadgroup dv; \
-	  status=$$?; cat $(BUILD)/dv/perf/*.txt 2>/dev/null; exit $$status
+	  status=$$?; cat $(BUILD)/dv/perf/*.txt $(BUILD)/iommu/perf/*.txt 2>/dev/null; exit $$status
 
 # ============================================================================
 # Coverage
