@@ -500,7 +500,9 @@ Order Condition                                                                 
 
 A read needs R and a write needs W. At stage 1 an unprivileged access (AxPROT
 bit 0 clear) also needs U. Stage 2 ignores U. A stage-1 table address is a
-read at stage 2, so check 8 never applies to it.
+read at stage 2, so check 8 never applies to it. Note that every leaf that
+passes check 3 has R set, so a read never faults PERMISSION for want of R,
+and PERMISSION comes from W for a write or from U at stage 1.
 
 4.6 Translation off
 -------------------
@@ -550,10 +552,11 @@ Faults are never cached.
 
 A fill writes one entry per cycle. It first removes every entry of the same
 device whose page overlaps the new one, so an IOVA never has two entries of
-one device. A fill never replaces or removes an entry that a lookup has
-matched and not yet used, which includes an entry matched by a compare in the
-fill's own cycle. It waits instead, for as many cycles as that takes, so every
-hit returns the translation of the entry it matched. Which other entry a fill replaces is not
+one device. A fill never overwrites an entry that a lookup has matched and not
+yet used, which includes an entry matched by a compare in the fill's own
+cycle, so every hit returns the translation of the entry it matched. Such an
+entry can still be removed by the fill, and the lookup that matched it then
+returns its translation as it was. Which other entry a fill replaces is not
 specified, and tests must not depend on it. Invalidation holds back fills
 further (section 7.2).
 
@@ -591,8 +594,9 @@ addresses, and four reads for the final IPA.
 
 A transaction that misses asks for a walk, and one request is granted each
 cycle. A request joins, as a follower and without a slot, a live walk of the
-same device and IOVA bits 47:12 that began in the current epoch. A walk is
-live from its start until the cycle its result is broadcast. A request that
+same device and IOVA bits 63:12 that began in the current epoch. A walk is
+live from its start until the cycle before its result is broadcast, so no
+request joins in the broadcast cycle. A request that
 cannot join takes a free walk slot. With no slot free it waits, and the oldest
 waiting request of either queue gets the next free slot. The access kind (read
 or write, privileged or not) is not part of the join match. A walk computes
@@ -650,7 +654,15 @@ it, or at the same edge, is still in the AW queue. A strict AW leaves the
 queue at its downstream AW handshake or at its termination. A read is thus
 forwarded at a later edge than the downstream AW handshake of every forwarded
 strict write accepted before it, so it returns data no older than those writes
-as the bridge promises at its own port. Relaxed AWs do not hold reads.
+as the bridge promises at its own port.
+
+A relaxed AW holds later reads in the same way only until its translation is
+known, that is until it is translated without a fault or contained. A relaxed
+write that hits in the IOTLB therefore holds reads for a few cycles, one that
+walks holds them for its walk, and one that faults holds them until it is
+terminated. This keeps the containment of reads of section 9 exact, because a
+forwarded read can no longer be withdrawn, and it never orders a read behind
+a relaxed write that is forwarded.
 
 6.3 Write data
 --------------
@@ -849,10 +861,9 @@ described below. W contains the transactions of d listed below.
   unless it left the AR queue, forwarded or terminated, before W was
   terminated.
 
-An AR accepted at the same edge as W counts as accepted after it. A strict W
-holds every later read at the gate of section 6.2, so every read of d accepted
-after a strict W is contained. A relaxed W holds no read, so a read accepted
-after it may be forwarded first and then proceeds. A transaction accepted at
+An AR accepted at the same edge as W counts as accepted after it. A faulting
+W, strict or relaxed, holds every later read at the gate of section 6.2 until
+it is terminated, so every read of d accepted after W is contained. A transaction accepted at
 the edge at which C completes, or later, is not contained by W, and a clear
 never releases a transaction that was already contained.
 
@@ -1060,7 +1071,7 @@ tables changed under traffic before their command completes                     
 ``DCT_BASE`` or ``DCT_LIMIT`` written under traffic                                                     either value until an ALL command written after it completes
 ENABLE or BYPASS changed under traffic                                                                  each transaction uses CTRL as it stands after its acceptance edge, and earlier transactions keep their mode
 a contained device with transactions in both queues                                                     every younger write of the device and every read accepted after the terminated write and not yet forwarded are terminated, older ones proceed, and other devices proceed unless the fallback is set
-a relaxed write terminated by a fault while a later read of its device is in the AR queue               the read is contained unless it left the AR queue before the termination. The termination comes before the write's B, so a read of the device forwarded at or after the edge of that B is an error, and one forwarded earlier is allowed.
+a relaxed write terminated by a fault while a later read of its device is in the AR queue               the read waits at the gate of section 6.2 until the write is terminated and is then contained, so no read of the device accepted after the write is forwarded.
 the containment clear meeting an acceptance at the same edge                                            the transaction is not contained by the cleared containment
 a transaction of a device accepted at the edge at which a write of that device is terminated by a fault contained
 the containment clear meeting the termination of a write of the same device                             the device stays contained
@@ -1346,7 +1357,7 @@ DEVICE_RANGE                             device IDs just below and at ``DCT_LIMI
 CONTEXT                                  V clear, each reserved field of words 0 to 7 set, each mode 3, a non-zero root of a stage that is off, FSUP set                                cause 2 recorded even with FSUP set, and the off stage's root ignored
 WALK_ERROR                               SLVERR and DECERR on the context read, on a stage-1 read at each level, and on stage-2 reads for a table address and for the final IPA         cause 3 with stage, level and IPA, and the next access walks again and passes
 TRANSLATION                              each of checks 1 to 5 of section 4.5 at every level of both stages, in three- and four-level modes                                             cause 4 with stage, level and IPA
-PERMISSION                               read without R, write without W, unprivileged access without U at stage 1, U clear at stage 2, a stage-1 table behind a stage-2 leaf without R cause 5 where section 4.5 gives it, and U ignored at stage 2
+PERMISSION                               write without W at each stage, unprivileged access without U at stage 1, U clear at stage 2                                                    cause 5 where section 4.5 gives it, and U ignored at stage 2
 ACCESS                                   A clear in a leaf of each stage, writes and reads with D clear                                                                                 cause 6 for A clear and for writes with D clear, and reads with D clear pass
 ADDRESS_SIZE                             IOVA bits above each stage-1 width, table and final IPAs above each stage-2 width, bypass and both stages off with IOVA bits 63:48 set         cause 7 with stage, start level and IPA
 CROSS_4K                                 INCR bursts ending at and past a 4 KiB boundary with unaligned starts and every AxSIZE, WRAP and FIXED bursts near the boundary, in every mode cause 8 for the crossing INCR bursts only

@@ -236,6 +236,7 @@ module agl_iommu
   logic [TXQ_INDEX_WIDTH-1:0] contain_index  [2];
   device_t                    contain_query_device [2];
   logic                       contain_query_hit    [2];
+  logic                       contain_fallback;
 
   // Faults, local responses, forwarding room
   logic                       fault_valid [2];
@@ -338,6 +339,7 @@ module agl_iommu
     .peer_contain_index_i   (contain_index[CH_AR]),
     .contain_query_device_o (contain_query_device[CH_AW]),
     .contain_query_hit_i    (contain_query_hit[CH_AW]),
+    .contain_fallback_i     (contain_fallback),
     .fault_valid_o          (fault_valid[CH_AW]),
     .fault_o                (fault[CH_AW]),
     .local_valid_o          (local_valid[CH_AW]),
@@ -396,6 +398,7 @@ module agl_iommu
     .peer_contain_index_i   (contain_index[CH_AW]),
     .contain_query_device_o (contain_query_device[CH_AR]),
     .contain_query_hit_i    (contain_query_hit[CH_AR]),
+    .contain_fallback_i     (contain_fallback),
     .fault_valid_o          (fault_valid[CH_AR]),
     .fault_o                (fault[CH_AR]),
     .local_valid_o          (local_valid[CH_AR]),
@@ -603,6 +606,7 @@ module agl_iommu
     .contain_device_i       (contain_device[CH_AW]),
     .contain_query_device_i (contain_query_device),
     .contain_query_hit_o    (contain_query_hit),
+    .contain_fallback_o     (contain_fallback),
     .inv_valid_o            (inv_valid),
     .inv_o                  (inv_cmd),
     .epoch_o                (epoch),

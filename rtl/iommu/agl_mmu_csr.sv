@@ -38,6 +38,7 @@ module agl_mmu_csr
 
     input  device_t contain_query_device_i[2],
     output logic    contain_query_hit_o   [2],
+    output logic    contain_fallback_o,
 
     output logic     inv_valid_o,
     output inv_cmd_t inv_o,
@@ -321,7 +322,8 @@ module agl_mmu_csr
       .query_hit_o   (contain_query_hit_o),
       .valid_o       (contain_valid),
       .device_o      (contain_device),
-      .all_o         (contain_all)
+      .all_o         (contain_all),
+      .add_fallback_o(contain_fallback_o)
   );
 
   // ==========================================================================

@@ -24,7 +24,8 @@ module agl_mmu_csr_contain
 
     output logic    [CONTAIN_ENTRIES-1:0] valid_o,
     output device_t                       device_o[CONTAIN_ENTRIES],
-    output logic                          all_o
+    output logic                          all_o,
+    output logic                          add_fallback_o
 );
 
   localparam int unsigned INDEX_WIDTH = (CONTAIN_ENTRIES > 1) ? $clog2(CONTAIN_ENTRIES) : 1;
@@ -101,9 +102,9 @@ module agl_mmu_csr_contain
   // ==========================================================================
   // Query
   // ==========================================================================
-  // Combinational from the registered table. An entry or fallback cleared at
-  // this edge no longer counts, so a transaction accepted at the clear's edge
-  // is not contained by it.
+  // Combinational from the registered table. A queue queries in the cycle
+  // after an acceptance, so a transaction accepted at the clear's edge already
+  // sees the cleared table and one accepted before it is still contained.
 
   for (genvar port = 0; port < 2; port++) begin : g_query
     entry_vec_t query_match;
@@ -112,11 +113,12 @@ module agl_mmu_csr_contain
       assign query_match[i] = (device_q[i] == query_device_i[port]);
     end
 
-    assign query_hit_o[port] = ((kept & query_match) != '0) || (all_q && !clear_all_i);
+    assign query_hit_o[port] = ((valid_q & query_match) != '0) || all_q;
   end
 
-  assign valid_o = valid_q;
-  assign all_o   = all_q;
+  assign valid_o        = valid_q;
+  assign all_o          = all_q;
+  assign add_fallback_o = add_new && !free_any;
 
   for (genvar i = 0; i < CONTAIN_ENTRIES; i++) begin : g_device
     assign device_o[i] = device_q[i];

@@ -110,9 +110,9 @@ module agl_mmu_tlb
   // ==========================================================================
   // Result select
   // ==========================================================================
-  // The payload is read a cycle after the compare, so a fill never writes or
-  // removes an entry set in the hit vector of that compare. An entry cleared
-  // by a command meanwhile still returns its payload to the old-epoch lookup.
+  // The payload is read a cycle after the compare, so a fill never writes an
+  // entry set in the hit vector of that compare. An entry cleared by a fill or
+  // a command meanwhile still returns its payload to the lookup.
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
@@ -165,7 +165,7 @@ module agl_mmu_tlb
   entry_vec_t                   write_onehot;
   logic       [INDEX_WIDTH-1:0] write_index;
   logic                         target_found;
-  logic                         overlap_busy;
+  entry_vec_t                   overlap_free;
   logic                         fill_fire;
 
   always_comb begin
@@ -175,14 +175,17 @@ module agl_mmu_tlb
     end
   end
 
-  assign overlap_busy   = (overlap & busy) != '0;
+  // An overlapped entry that a lookup has just matched loses its valid bit but
+  // keeps its payload for the select of the next cycle, so the fill never
+  // waits on a stream of hits to one page
+  assign overlap_free   = overlap & ~busy;
   assign target_invalid = ~valid_q;
   assign target_unused  = valid_q & ~used_q & ~busy;
   assign target_any     = ~busy;
 
   always_comb begin
-    if (overlap != '0) begin
-      target_vec = overlap;
+    if (overlap_free != '0) begin
+      target_vec = overlap_free;
     end else if (target_invalid != '0) begin
       target_vec = target_invalid;
     end else if (target_unused != '0) begin
@@ -202,7 +205,7 @@ module agl_mmu_tlb
   );
 
   assign stage_drop = (stage_fill.epoch != epoch_i) || inv_valid_i;
-  assign fill_fire  = stage_valid && !stage_drop && target_found && !overlap_busy;
+  assign fill_fire  = stage_valid && !stage_drop && target_found;
   assign stage_take = stage_valid && (stage_drop || fill_fire);
 
   // ==========================================================================
@@ -210,9 +213,7 @@ module agl_mmu_tlb
   // ==========================================================================
 
   entry_vec_t inv_match;
-  logic       inv_addr_low;
 
-  assign inv_addr_low = (inv_i.addr[IOVA_WIDTH-1:PA_WIDTH] == '0);
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -221,7 +222,7 @@ module agl_mmu_tlb
         INV_VMID, INV_VMID_IPA: inv_match[entry] = (vmid_q[entry] == inv_i.vmid);
         INV_DEVICE: inv_match[entry] = (device_q[entry] == inv_i.device);
         INV_DEVICE_IOVA: begin
-          inv_match[entry] = (device_q[entry] == inv_i.device) && inv_addr_low &&
+          inv_match[entry] = (device_q[entry] == inv_i.device) &&
               covers(vpn_q[entry], size_q[entry], inv_i.addr[PA_WIDTH-1:PAGE_OFFSET_WIDTH]);
         end
         default: inv_match[entry] = 1'b0;
@@ -283,7 +284,7 @@ module agl_mmu_tlb
   `AGL_ASSERT(a_hit_onehot_aw, $onehot0(hit_q[0]))
   `AGL_ASSERT(a_hit_onehot_ar, $onehot0(hit_q[1]))
   `AGL_ASSERT(a_no_fill_in_command, inv_valid_i |=> (valid_q & ~$past(valid_q)) == '0)
-  `AGL_ASSERT(a_fill_avoids_hits, fill_fire |-> ((write_onehot | overlap) & busy) == '0)
+  `AGL_ASSERT(a_fill_avoids_hits, fill_fire |-> (write_onehot & busy) == '0)
   `AGL_ASSERT(a_fill_target_onehot, fill_fire |-> $onehot(write_onehot))
   `AGL_ASSERT_KNOWN(a_fill_known, fill_valid_i, fill_i)
   `AGL_ASSERT_KNOWN(a_lookup_aw_known, lookup_valid_i[0], lookup_i[0])
@@ -292,7 +293,7 @@ module agl_mmu_tlb
   `AGL_COVER(c_fill_waits, fill_valid_i && !fill_ready_o)
   `AGL_COVER(c_fill_dropped, stage_valid && stage_drop)
   `AGL_COVER(c_fill_replaces, fill_fire && (overlap != '0))
-  `AGL_COVER(c_fill_waits_overlap, stage_valid && !stage_drop && overlap_busy)
+  `AGL_COVER(c_fill_over_hit, fill_fire && ((overlap & busy) != '0))
   `AGL_COVER(c_both_hit, (hit_q[0] != '0) && (hit_q[1] != '0))
 
 `ifndef SYNTHESIS

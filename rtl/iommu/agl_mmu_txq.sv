@@ -54,6 +54,7 @@ module agl_mmu_txq
     input  logic    [INDEX_WIDTH-1:0] peer_contain_index_i,
     output device_t                   contain_query_device_o,
     input  logic                      contain_query_hit_i,
+    input  logic                      contain_fallback_i,
 
     output logic        fault_valid_o,
     output fault_push_t fault_o,
@@ -346,7 +347,7 @@ module agl_mmu_txq
   always_comb begin
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
       mark_vec[entry] = mark_valid && valid_q[entry] && mark_age[entry] &&
-          (info_q[entry].device == mark_device);
+          ((info_q[entry].device == mark_device) || contain_fallback_i);
     end
   end
 
