@@ -395,14 +395,22 @@ async def test_read_behind_strict_write(dut):
         await access(env, False, 2, hot)
         before_aw = len(env.board.down_log["aw"])
         before_ar = len(env.board.down_log["ar"])
+        before_walk = len(env.walk.log)
         write = env.write(cold, axi_id=1, device=1, relaxed=relaxed)
         read = env.read(hot, axi_id=2, device=2)
         await write.wait()
         await read.wait()
         aw_cycle = env.board.down_log["aw"][before_aw][0]
         ar_cycle = env.board.down_log["ar"][before_ar][0]
+        walk_reads = env.walk.log[before_walk:]
         if relaxed:
-            require(ar_cycle < aw_cycle, f"read waited for a relaxed write (AR at {ar_cycle}, AW at {aw_cycle})")
+            # A relaxed write holds the read only until its walk has given its translation
+            require(walk_reads, "the relaxed write to a cold page made no walk read")
+            walk_end = walk_reads[-1][0] + 60
+            require(ar_cycle >= walk_end, f"read forwarded at {ar_cycle} before the older relaxed write's "
+                    f"translation was known at {walk_end}")
+            require(ar_cycle <= aw_cycle + 2, f"read held at {ar_cycle} behind the relaxed write forwarded "
+                    f"at {aw_cycle}")
         else:
             require(ar_cycle > aw_cycle, f"read forwarded at {ar_cycle} ahead of the older strict write at {aw_cycle}")
     await env.finish()

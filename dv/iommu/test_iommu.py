@@ -139,20 +139,7 @@ CASES = (
 )
 
 # Failing cases that the project has accepted for now, each with its reason
-CLEAR_EDGE = ("a transaction accepted one edge before a containment clear completes is not contained by "
-              "the design")
-FALLBACK = ("the design's all-devices fallback does not hold transactions already queued behind the "
-            "write that set it")
 KNOWN_ISSUES = {
-    "test_i5_clear-small-6": CLEAR_EDGE,
-    "test_i5_table_full-small-6": FALLBACK,
-    "test_random_mix-small-21": FALLBACK,
-    "test_random_mix-small-22": FALLBACK,
-    "test_random_mix-small-23": FALLBACK,
-    "test_random_mix-small-24": FALLBACK,
-    "test_random_tables_under_traffic-small-26": FALLBACK,
-    "test_random_tables_under_traffic-small-27": FALLBACK,
-    "test_read_behind_strict_write-small-7": "the design holds a read behind an older relaxed write",
     "test_random_mix-default-25": ("the reference model stops with more than 4096 walk paths for one "
                                    "transaction (ModelError), so the run cannot be checked"),
     "test_cold_nested_walk-default-31": ("10 cycles pass from the upstream AR to the first walk read, over "
