@@ -12,12 +12,16 @@ import time
 from pathlib import Path
 
 DV_DIR = Path(__file__).resolve().parent
-sys.path[:0] = [str(DV_DIR / "tests"), str(DV_DIR / "unit")]
+sys.path[:0] = [str(DV_DIR / "tests"), str(DV_DIR / "unit"), str(DV_DIR / "iommu"), str(DV_DIR / "system")]
+sys.path.append(str(DV_DIR / "iommu" / "unit"))
 
 # Builds of each runner module; the control runner shares the top-level builds
 RUNNERS = {
-    "top":  ("test_top", ("test_top", "test_control")),
-    "unit": ("test_units", ("test_units",)),
+    "top":    ("test_top", ("test_top", "test_control")),
+    "unit":   ("test_units", ("test_units",)),
+    "iommu":  ("test_iommu", ("test_iommu",)),
+    "system": ("test_system", ("test_system",)),
+    "iommu_unit": ("test_iommu_units", ("test_iommu_units",)),
 }
 
 # Compile jobs given to each build
