@@ -152,11 +152,13 @@ clean:
 # ============================================================================
 # Mutants
 # ============================================================================
-# The table is drawn once by dv/mutants/draw.py; this runs every row against
-# its catching test at reduced sizes and fails on any unwaived survivor
+# Each table is drawn once by dv/mutants/draw.py (the IOMMU's with --block
+# iommu); this runs every row against its catching test at reduced sizes and
+# fails on any unwaived survivor
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --block iommu --jobs $(JOBS)
 
 # ============================================================================
 # Layout and gate-level simulation

@@ -6,7 +6,8 @@
 
 Lines are drawn once with shuf from a fixed random stream, a quota per unit,
 half of them in control logic. Each drawn line gets the first fault of a fixed
-operator list that applies to it. Later draws only append rows.
+operator list that applies to it. Later draws only append rows. The bridge and
+the IOMMU (--block iommu) each have a table of their own.
 """
 
 import re
@@ -16,6 +17,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+TABLE_IOMMU = ROOT / "dv" / "mutants" / "mutants_iommu.tsv"
 
 # ============================================================================
 # Quotas
@@ -31,6 +33,32 @@ QUOTA = {
     "merge":  (1, 1),
     "buffer": (0, 1),
     "csr":    (2, 1),
+}
+
+# IOMMU units, each a set of files in rtl/iommu, with their quotas
+IOMMU_FILES = {
+    "txq":    ("agl_mmu_txq.sv", "agl_mmu_txq_*.sv"),
+    "tlb":    ("agl_mmu_tlb.sv", "agl_mmu_tlb_*.sv"),
+    "walker": ("agl_mmu_walker.sv", "agl_mmu_walk_*.sv"),
+    "wcache": ("agl_mmu_wcache.sv", "agl_mmu_wcache_*.sv"),
+    "resp":   ("agl_mmu_resp.sv", "agl_mmu_resp_*.sv"),
+    "wroute": ("agl_mmu_wroute.sv", "agl_mmu_wroute_*.sv"),
+    "csr":    ("agl_mmu_csr.sv", "agl_mmu_csr_*.sv"),
+}
+
+QUOTA_IOMMU = {
+    "txq":    (3, 2),
+    "tlb":    (2, 2),
+    "walker": (3, 3),
+    "wcache": (1, 2),
+    "resp":   (3, 2),
+    "wroute": (1, 1),
+    "csr":    (2, 3),
+}
+
+BLOCKS = {
+    "iocb":  (TABLE, QUOTA),
+    "iommu": (TABLE_IOMMU, QUOTA_IOMMU),
 }
 
 # ============================================================================
@@ -85,9 +113,17 @@ def design_lines(path):
         yield number, text
 
 
-def candidates(unit):
+def unit_files(block, unit):
+    """Source files of a unit; packages hold no logic to mutate."""
+    if block == "iocb":
+        return sorted((ROOT / "rtl" / unit).glob("*.sv"))
+    found = {path for pattern in IOMMU_FILES[unit] for path in (ROOT / "rtl" / "iommu").glob(pattern)}
+    return sorted(path for path in found if not path.name.endswith("_pkg.sv"))
+
+
+def candidates(block, unit):
     rows = []
-    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    for path in unit_files(block, unit):
         for number, text in design_lines(path):
             if SKIP.search(text) or not text.strip() or re.search(r"\|->|\|=>|\$past|\$stable", text):
                 continue
@@ -131,37 +167,43 @@ def table_row(ident, unit, kind, rows, key):
                       text.strip(), new.strip(), "", "not run", ""])
 
 
-def append(unit, kind):
+def append(block, unit, kind):
     """Add one row for a unit and class, drawn from lines not yet in the table."""
-    lines = TABLE.read_text().splitlines()
+    table = BLOCKS[block][0]
+    lines = table.read_text().splitlines()
     taken = {(line.split("\t")[3], line.split("\t")[6]) for line in lines[2:]}
     ident = max(int(line.split("\t")[0][1:]) for line in lines[2:]) + 1
-    rows = [row for row in candidates(unit) if row[2] == kind and (row[0], row[3].strip()) not in taken]
+    rows = [row for row in candidates(block, unit) if row[2] == kind and (row[0], row[3].strip()) not in taken]
     key = shuf([f"{file}:{number}" for file, number, _, _ in rows], 1)[0]
     lines.append(table_row(ident, unit, kind, rows, key))
-    TABLE.write_text("\n".join(lines) + "\n")
+    table.write_text("\n".join(lines) + "\n")
     print(f"appended M{ident:02d} for {unit} {kind}")
 
 
 def main():
-    if len(sys.argv) == 4 and sys.argv[1] == "--append":
-        append(sys.argv[2], sys.argv[3])
+    args = sys.argv[1:]
+    block = "iocb"
+    if args[:1] == ["--block"]:
+        block, args = args[1], args[2:]
+    table, quota = BLOCKS[block]
+    if len(args) == 3 and args[0] == "--append":
+        append(block, args[1], args[2])
         return
-    if TABLE.exists():
-        sys.exit(f"{TABLE.relative_to(ROOT)} exists; later draws only append rows (--append UNIT CLASS)")
+    if table.exists():
+        sys.exit(f"{table.relative_to(ROOT)} exists; later draws only append rows (--append UNIT CLASS)")
     out = ["# Deliberate test bugs. Each row is applied only to a copy of the RTL "
            "under build/mutants, never to the product.",
            "id\tunit\tclass\tfile\tline\toperator\told\tnew\tcatching_test\tresult\twaiver"]
     ident = 0
-    for unit, (control, data) in QUOTA.items():
-        rows = candidates(unit)
+    for unit, (control, data) in quota.items():
+        rows = candidates(block, unit)
         for kind, count in (("control", control), ("data", data)):
             pool = [f"{file}:{number}" for file, number, k, _ in rows if k == kind]
             for key in shuf(pool, count):
                 ident += 1
                 out.append(table_row(ident, unit, kind, rows, key))
-    TABLE.write_text("\n".join(out) + "\n")
-    print(f"drew {ident} mutants into {TABLE.relative_to(ROOT)}")
+    table.write_text("\n".join(out) + "\n")
+    print(f"drew {ident} mutants into {table.relative_to(ROOT)}")
 
 
 if __name__ == "__main__":

@@ -20,6 +20,15 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 RESULTS = WORK / "results.tsv"
 
+# The bridge's table, or the IOMMU's with --block iommu: table, work folder,
+# file list and top that a mutated copy must still elaborate
+BLOCKS = {
+    "iocb":  ("mutants.tsv", "mutants", "rtl/agl_iocb.f", "agl_iocb"),
+    "iommu": ("mutants_iommu.tsv", "mutants_iommu", "rtl/agl_iommu.f", "agl_iommu"),
+}
+FILELIST = "rtl/agl_iocb.f"
+TOP = "agl_iocb"
+
 # One revision for the baseline and every mutant of a run
 REVISION = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
                           text=True, check=True).stdout.strip()
@@ -51,6 +60,23 @@ UNIT_TESTS = {
     "csr":    [CONTROL],
 }
 
+IOMMU_SMALL = "dv/iommu/test_iommu.py -k small"
+WALKER_BENCH = "dv/iommu/unit/test_iommu_units.py -k 'walker and not tiny and not full'"
+RESP_BENCH = "dv/iommu/unit/test_iommu_units.py -k 'resp and not full'"
+IOMMU_UNIT_TESTS = {
+    "txq":    [IOMMU_SMALL],
+    "tlb":    [IOMMU_SMALL],
+    "walker": [WALKER_BENCH, IOMMU_SMALL],
+    "wcache": [WALKER_BENCH, IOMMU_SMALL],
+    "resp":   [RESP_BENCH, IOMMU_SMALL],
+    "wroute": [IOMMU_SMALL],
+    "csr":    [IOMMU_SMALL],
+}
+
+# IOMMU units whose own tests pass, so that their rows are run. A row of any
+# other unit is listed as not joined and is not run.
+IOMMU_JOINED = {"txq", "tlb", "walker", "wcache", "resp", "wroute", "csr"}
+
 # A run is a kill only when a check fails: a reference or testbench check, an
 # expected or unexpected PSLVERR seen by the APB host, an RTL assertion, or
 # the cycle watchdog. A crash, a testbench error or a time-out is not.
@@ -58,6 +84,8 @@ CHECK_FAILURES = re.compile(r"\b(AssertionError|CheckFailure|HomeError|APBSlvErr
                             r"%Error: \S+\.sv:\d+: \S+: \w+")
 TOP_ID = re.compile(r"test_(top|control)\[.*-(small[a-z_]*|default)-\d+\]")
 UNIT_ID = re.compile(r"test_unit\[([a-z_]+)-")
+IOMMU_ID = re.compile(r"test_iommu\[.*-(small[a-z_]*|default)-\d+\]")
+IOMMU_UNIT_ID = re.compile(r"test_iommu_unit\[([a-z_]+)-")
 
 
 # ============================================================================
@@ -141,6 +169,16 @@ def command(copy, args, log, limit=None):
 
 def builds_of(test):
     """Builds that a test id or selection needs, as build_all.py names them."""
+    iommu = IOMMU_ID.search(test)
+    if iommu:
+        return [f"iommu:{iommu.group(1)}"]
+    iommu_unit = IOMMU_UNIT_ID.search(test)
+    if iommu_unit:
+        return [f"iommu_unit:{iommu_unit.group(1)}"]
+    if "test_iommu_units.py" in test:
+        return ["iommu_unit:walker"] if "walker" in test else ["iommu_unit:resp"]
+    if "test_iommu.py" in test:
+        return ["iommu:small"]
     top = TOP_ID.search(test)
     if top:
         return [f"top:{top.group(2)}"]
@@ -217,8 +255,8 @@ def run_one(row):
     log = copy / "mutant.log"
     if not apply(row, copy):
         return row["id"], "line gone", ""
-    lint = command(copy, ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/agl_iocb.f",
-                          "--top-module", "agl_iocb"], log)
+    lint = command(copy, ["verilator", "--lint-only", "-Wno-fatal", "-f", FILELIST,
+                          "--top-module", TOP], log)
     if lint != 0:
         return row["id"], "does not build", ""
     # A catching test that no longer fails leaves the search to the unit's tests
@@ -277,22 +315,42 @@ def baseline(tests, jobs):
 # Main
 # ============================================================================
 
+def select_block(block):
+    """Point the table, work folder, file list and unit tests at one block."""
+    global TABLE, WORK, RESULTS, FILELIST, TOP, UNIT_TESTS
+    table, work, FILELIST, TOP = BLOCKS[block]
+    TABLE = ROOT / "dv" / "mutants" / table
+    WORK = ROOT / "build" / work
+    RESULTS = WORK / "results.tsv"
+    if block == "iommu":
+        UNIT_TESTS = IOMMU_UNIT_TESTS
+
+
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="iocb")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--update", action="store_true", help="write the results into the table")
     parser.add_argument("--search", action="store_true", help="ignore catching tests and search again")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
+    select_block(args.block)
     notes, header, rows = read_table()
     chosen = [row for row in rows if not args.ids or row["id"] in args.ids]
+    waiting = []
+    if args.block == "iommu":
+        waiting = [row for row in chosen if row["unit"] not in IOMMU_JOINED]
+        chosen = [row for row in chosen if row["unit"] in IOMMU_JOINED]
+        for row in waiting:
+            print(f"{row['id']}: not joined, the {row['unit']} unit's own tests do not pass yet", flush=True)
     if args.search:
         for row in chosen:
             row["catching_test"] = ""
     tests = sorted({test for row in chosen
                     for test in ([row["catching_test"]] if row["catching_test"] else UNIT_TESTS[row["unit"]])})
     WORK.mkdir(parents=True, exist_ok=True)
-    baseline(tests, args.jobs)
+    if chosen:
+        baseline(tests, args.jobs)
 
     workers = max(1, args.jobs // BUILD_JOBS)
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
@@ -323,6 +381,8 @@ def main():
             problems.append(f"{len(waived)} waivers, more than {WAIVERS_ALLOWED}")
     killed = sum(row["result"] == "killed" for row in chosen)
     print(f"mutants: {killed} of {len(chosen)} killed, results in {RESULTS.relative_to(ROOT)}")
+    if waiting:
+        print(f"mutants: {len(waiting)} rows of units not yet joined were not run")
     for problem in problems:
         print(f"mutants: {problem}")
     sys.exit(1 if problems else 0)
