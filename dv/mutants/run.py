@@ -80,7 +80,8 @@ IOMMU_JOINED = {"txq", "tlb", "walker", "wcache", "resp", "wroute", "csr"}
 # A run is a kill only when a check fails: a reference or testbench check, an
 # expected or unexpected PSLVERR seen by the APB host, an RTL assertion, or
 # the cycle watchdog. A crash, a testbench error or a time-out is not.
-CHECK_FAILURES = re.compile(r"\b(AssertionError|CheckFailure|HomeError|APBSlvErr)\b|watchdog|Assertion failed|"
+CHECK_FAILURES = re.compile(r"\b(AssertionError|CheckFailure|CheckError|PortError|HomeError|APBSlvErr)\b|watchdog|"
+                            r"Assertion failed|"
                             r"%Error: \S+\.sv:\d+: \S+: \w+")
 TOP_ID = re.compile(r"test_(top|control)\[.*-(small[a-z_]*|default)-\d+\]")
 UNIT_ID = re.compile(r"test_unit\[([a-z_]+)-")
