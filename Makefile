@@ -112,7 +112,7 @@ regress:
 model:
 	bash dv/protocol/run_models.sh $(BUILD)/model
 
-# Deliberate test bugs in copies of the message model, each of which must fail
+# Deliberate test bugs in copies of the protocol models, each of which must fail
 model-faulty:
 	bash dv/protocol/run_faulty.sh $(BUILD)/model_faulty
 

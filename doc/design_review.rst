@@ -129,15 +129,16 @@ the port rules of the bridge. Each finding below comes with a failing case
 and was checked against the plan, which now carries the fix. Severity is high
 where the case misdirects or loses data or hangs the IOMMU, and medium
 otherwise. The sections named in the table are those of the Angelica-IOMMU
-Interface Specification. No covering test or run exists yet.
+Interface Specification. Each covering test passes in ``make test`` and each
+model configuration in ``make model``.
 
 === ============================================================================================================================================================================================================================================================================================================================================================================================ ======== ============================================================================================================================================================================================================================ ======================================================================================================================================================================================================================================
 No. Failing case                                                                                                                                                                                                                                                                                                                                                                                 Severity Fix                                                                                                                                                                                                                          Covered by
 === ============================================================================================================================================================================================================================================================================================================================================================================================ ======== ============================================================================================================================================================================================================================ ======================================================================================================================================================================================================================================
-I1  The downstream port interleaves IDs. A slow 64-beat read of ID 1 is in progress when a read of ID 2, with no older ID 2 read outstanding, faults and its local burst becomes ready. With source switches allowed only after RLAST, the R multiplexer waits inside the ID 1 burst while the next downstream beat is a younger ID 2 beat held behind the local burst, and neither moves again. high     The R multiplexer may switch sources at any beat, and the beats of one ID are never interleaved (section 6.4, Responses).                                                                                                    top-level test with a downstream model that interleaves IDs beat by beat while reads of those IDs fault (planned)
-I2  The IOTLB is full and the entry of device 3, page P, is the replacement victim. A read hits that entry in its compare cycle while a walk of device 9 fills the same entry, and in the next cycle the read takes device 9's PA, so device 3 reads device 9's memory.                                                                                                                          high     A fill never replaces or removes an entry that a lookup has matched and not yet used, and waits a cycle instead (section 5.1, IOTLB).                                                                                        directed test of a fill into a full IOTLB in the lookup's compare cycle, and an assertion that the selected entry matches the looked-up device and page (planned)
-I3  A walk that began before a DEVICE_IOVA command fills the IOTLB in the cycle the command runs. The command clears only entries valid at the start of that cycle and the epoch has not flipped yet, so the stale entry survives and an access after completion reaches the old PA.                                                                                                             high     No fill is written in the cycle a command runs, and a walk of the old epoch fills no cache (section 7.2, Epoch and completion).                                                                                              invalidation model, and a directed test that lines up the end of a walk with the command cycle (planned)
-I4  The OKAY of write X on ID 7 returns and waits in the upstream output register behind a B of another ID. The forwarded count of ID 7 has already dropped to zero, so a younger write Y on ID 7 that faults gets no older response to wait for, and its SLVERR leaves before X's OKAY.                                                                                                         high     A forwarded response stays ahead of a younger local response of its ID until its upstream handshake (section 6.4, Responses).                                                                                                directed test that holds BREADY and RREADY low while a response of an ID returns and a younger transaction of that ID faults, for B and for single-beat R, and a proof of per-ID response order with terminated transactions (planned)
-I5  A NIC writes a buffer and then a strict completion entry. The buffer write faults at stage 2 and is terminated, while the completion entry hits, is forwarded and becomes visible, so the host reads old buffer contents behind a valid completion.                                                                                                                                          high     A write terminated by a fault contains its device. Later writes and reads of the device are terminated until software clears it, in a table of 8 devices that falls back to every device when full (section 9, Containment). directed tests of data then flag with a faulting data write, strict and relaxed, of the clear at swept edges and of a full table, and the containment rule of the reference model in the random tests (planned)
-I6  A read fills an IOTLB entry for a page whose leaf has W set and D clear. A later write hits the entry and is reported as a permission fault, where a walk reports an access fault at stage 1, level 3. A stage-2 permission fault on a hit would also lack its IPA, and a device whose context suppresses records would still get one.                                                       medium   A hit whose permissions fail is handled as a miss. The walk reports the exact fault and its fill replaces the old entry (section 5.1, IOTLB, and section 8.2, Fault records).                                                directed tests of every permission and access case after a warming read, with a suppressed device, and of a permission raised without invalidation whose retried access is forwarded (planned)
+I1  The downstream port interleaves IDs. A slow 64-beat read of ID 1 is in progress when a read of ID 2, with no older ID 2 read outstanding, faults and its local burst becomes ready. With source switches allowed only after RLAST, the R multiplexer waits inside the ID 1 burst while the next downstream beat is a younger ID 2 beat held behind the local burst, and neither moves again. high     The R multiplexer may switch sources at any beat, and the beats of one ID are never interleaved (section 6.4, Responses).                                                                                                    test_i1_interleaved_read_faults, and review_i1_interleave of the response unit bench
+I2  The IOTLB is full and the entry of device 3, page P, is the replacement victim. A read hits that entry in its compare cycle while a walk of device 9 fills the same entry, and in the next cycle the read takes device 9's PA, so device 3 reads device 9's memory.                                                                                                                          high     A fill never replaces or removes an entry that a lookup has matched and not yet used, and waits a cycle instead (section 5.1, IOTLB).                                                                                        test_i2_fill_meets_hit at reduced and full size, assertions a_selected_tag_aw and a_selected_tag_ar, and the invalidation model (inv_read, inv_write), which also showed that a fill must spare an entry matched in its own cycle
+I3  A walk that began before a DEVICE_IOVA command fills the IOTLB in the cycle the command runs. The command clears only entries valid at the start of that cycle and the epoch has not flipped yet, so the stale entry survives and an access after completion reaches the old PA.                                                                                                             high     No fill is written in the cycle a command runs, and a walk of the old epoch fills no cache (section 7.2, Epoch and completion).                                                                                              invalidation model (inv_read, inv_write) with its deliberate bugs, test_i3_walk_ends_in_command_cycle
+I4  The OKAY of write X on ID 7 returns and waits in the upstream output register behind a B of another ID. The forwarded count of ID 7 has already dropped to zero, so a younger write Y on ID 7 that faults gets no older response to wait for, and its SLVERR leaves before X's OKAY.                                                                                                         high     A forwarded response stays ahead of a younger local response of its ID until its upstream handshake (section 6.4, Responses).                                                                                                test_i4_b_held_younger_fault, test_i4_r_held_younger_fault, review_i4_b and review_i4_r of the response unit bench. The proof of per-ID response order is not written yet
+I5  A NIC writes a buffer and then a strict completion entry. The buffer write faults at stage 2 and is terminated, while the completion entry hits, is forwarded and becomes visible, so the host reads old buffer contents behind a valid completion.                                                                                                                                          high     A write terminated by a fault contains its device. Later writes and reads of the device are terminated until software clears it, in a table of 8 devices that falls back to every device when full (section 9, Containment). test_i5_data_then_flag_strict, test_i5_data_then_flag_relaxed, test_i5_clear, test_i5_table_full, the reference model's containment rule in test_random_mix and test_random_tables_under_traffic, and the system test test_flag_contained_after_stage2_fault
+I6  A read fills an IOTLB entry for a page whose leaf has W set and D clear. A later write hits the entry and is reported as a permission fault, where a walk reports an access fault at stage 1, level 3. A stage-2 permission fault on a hit would also lack its IPA, and a device whose context suppresses records would still get one.                                                       medium   A hit whose permissions fail is handled as a miss. The walk reports the exact fault and its fill replaces the old entry (section 5.1, IOTLB, and section 8.2, Fault records).                                                test_i6_permission_after_warm, test_i6_suppressed_after_warm, test_i6_upgrade_without_invalidation
 === ============================================================================================================================================================================================================================================================================================================================================================================================ ======== ============================================================================================================================================================================================================================ ======================================================================================================================================================================================================================================

@@ -1093,7 +1093,8 @@ a walk-port error                                                               
 Each target below is measured over at least 20,000 lines on the default build.
 The downstream memory model has a 100-cycle read latency and a 100-cycle write
 response and applies no backpressure, and the table memory has a 100-cycle
-latency. No IOMMU figure has been measured yet.
+latency. The performance tests of ``make test`` measure each figure and assert
+its target.
 
 ======================================================================================================================================================= ==============================================================================================================
 Traffic                                                                                                                                                 Target
@@ -1347,8 +1348,9 @@ held_fill  reads of page P in every cycle, so that a fill of P waits, while a wr
 15. Test Plan
 =============
 
-The directed top-level tests planned for each area are listed below. The
-random tests check every transaction against the reference model.
+The directed top-level tests of each area are listed below. The random tests
+check every transaction against the reference model. The tests that cover
+each area are named in section 15.1.
 
 ======================================== ============================================================================================================================================== =========================================================================================================================
 Area                                     Stimulus                                                                                                                                       Check
@@ -1387,3 +1389,35 @@ registers                                every register and field               
 random mixes                             random tables, traffic, faults, table changes, invalidations, CTRL writes and backpressure, fixed seeds, default and reduced sizes             every downstream address and attribute, responses and their order, records and counters against the model
 targets                                  the runs of section 13                                                                                                                         the figures of section 13
 ======================================== ============================================================================================================================================== =========================================================================================================================
+
+15.1 Tests per area
+-------------------
+
+The table below names the cocotb tests of each area. Tests without a prefix
+are top-level tests, and the walker and response unit benches drive those
+units alone.
+
+======================================= ===================================================================================================================================================================================================================
+Area                                    Tests
+======================================= ===================================================================================================================================================================================================================
+DEVICE_RANGE, CONTEXT                   test_device_range, test_context_invalid, test_context_malformed; walker bench device_range, context_faults
+WALK_ERROR                              test_walk_error_context, test_walk_error_stage1, test_walk_error_stage2; walker bench walk_error_context, walk_error_stage1, walk_error_stage2_table, walk_error_stage2_final
+TRANSLATION, PERMISSION, ACCESS         test_translation_pte_cases, test_permission_cases, test_access_cases; walker bench translation_cases, permission_cases, access_cases
+ADDRESS_SIZE, CROSS_4K, DISABLED        test_address_size_stages, test_address_size_bypass, test_cross_4k, test_disabled; walker bench address_size_cases
+suppression, followers                  test_suppressed_records, test_two_misses_same_page; walker bench joins_current_epoch, no_join_requests, follower_kinds, broadcast_cycle_request
+translation modes and page sizes        test_translate_modes, test_translate_master, test_page_sizes, test_attributes_pass_through, test_downstream_errors_pass; walker bench nested_page_sizes, walk_cache_reuse
+commands                                test_inv_all, test_inv_vmid, test_inv_device, test_inv_device_iova, test_inv_vmid_ipa, test_inv_sync_drains; walker bench invalidate_all, invalidate_vmid, invalidate_device and the other commands, old_epoch_walk
+command errors                          test_inv_busy_rejects, test_inv_reserved_command
+review findings I1 to I6                the tests named in section 6 of the Angelica-IOCB Design Review
+enable, bypass and abort under traffic  test_enable_under_traffic, test_bypass_under_traffic, test_abort_under_traffic
+full queues and OUTSTANDING             test_full_queues; response unit bench local_room, outstanding_room
+full fault queue                        test_fault_queue_overflow
+full containment table, clear           test_i5_table_full, test_i5_clear
+read gate                               test_read_behind_strict_write
+write data                              test_full_queues and every write test, response unit bench local_b_waits_drain
+walk-port errors                        test_walk_errors_under_traffic
+reset under traffic, first-cycle access test_reset_under_traffic, test_access_first_cycle_after_reset; response unit bench reset_under_traffic
+registers                               test_registers
+random mixes                            test_random_mix, test_random_tables_under_traffic; walker bench random_walks; response unit bench random_mix, drain_random
+targets                                 test_hit_throughput, test_nested_write_bursts, test_nested_read_bursts, test_cold_nested_walk (section 13); walker bench cold_nested_reads
+======================================= ===================================================================================================================================================================================================================

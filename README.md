@@ -47,12 +47,13 @@ are listed under Known issues.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog, one folder per unit, with `.f` file lists (`rtl/agl_iocb.f` is the top) |
-| `dv/tb/`, `dv/tests/`, `dv/unit/` | cocotb testbenches (one bridge, two bridges on one home, ordering engine, read reorder buffer, snoop unit), home models, reference model and tests |
-| `dv/protocol/`, `dv/formal/` | Murphi models of the fabric protocol and the hazard pipeline, and SymbiYosys proofs of the ordering engine, index pool, B-slot ring, snoop unit and read reorder buffer |
-| `dv/coverage/`, `dv/mutants/`, `dv/gls/` | coverage exclusions and cover points, the mutant table (deliberate test bugs, applied to copies only) and its runner, and the netlist simulation |
-| `doc/` | Interface Specification (`interface.rst`), Design Review (`design_review.rst`) and Physical Layout (`physical.rst`) |
-| `syn/`, `sw/` | synthesis and elaboration scripts and constraints, the unit layout flow in `syn/pnr/`, and the C register header |
+| `rtl/` | SystemVerilog, one folder per bridge unit and `rtl/iommu/` for the IOMMU, with `.f` file lists (`rtl/agl_iocb.f` and `rtl/agl_iommu.f` are the tops) |
+| `dv/tb/`, `dv/tests/`, `dv/unit/` | bridge cocotb testbenches (one bridge, two bridges on one home, ordering engine, read reorder buffer, snoop unit), home models, reference model and tests |
+| `dv/iommu/`, `dv/system/` | IOMMU reference model with its own tests, top-level testbench, walker and response unit benches, and the system test of the IOMMU in front of the bridge |
+| `dv/protocol/`, `dv/formal/` | Murphi models of the fabric protocol, the hazard pipeline and IOMMU invalidation, and SymbiYosys proofs of the ordering engine, index pool, B-slot ring, snoop unit and read reorder buffer |
+| `dv/coverage/`, `dv/mutants/`, `dv/gls/` | coverage exclusions and cover points, the two mutant tables (deliberate test bugs, applied to copies only) and their runner, and the netlist simulation |
+| `doc/` | Interface Specification (`interface.rst`), Angelica-IOMMU Interface Specification (`iommu.rst`), Design Review (`design_review.rst`) and Physical Layout (`physical.rst`) |
+| `syn/`, `sw/` | synthesis and elaboration scripts and constraints, the unit layout flow in `syn/pnr/`, and the C register headers |
 
 ## Building and testing
 
@@ -68,18 +69,19 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, boolecto
 
 | Target | What it does | In CI |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the default, no-merge and no-relaxed builds, with waivers in `rtl/agl_iocb.vlt` | yes |
+| `make lint` | Verilator `-Wall` and slang on the bridge's default, no-merge and no-relaxed builds and the IOMMU's full and reduced builds, with waivers in `rtl/agl_iocb.vlt` and `rtl/agl_iommu.vlt` | yes |
 | `make elab` | Yosys reads each build and checks for latches, combinational loops, multiple drivers and undriven nets | yes |
-| `make test` | builds every testbench in parallel, then runs the unit and top-level tests (directed, random on fixed seeds, performance targets) on `JOBS` workers (default one per core), with line, branch and cover-point coverage in every build | yes |
-| `make coverage` | merges the coverage of the test run and prints line and branch coverage of `rtl/` per unit and in total, and the cover points. It fails below 90% lines or branches or while a cover point is unhit. Exclusions are in `dv/coverage/exclusions.tsv`, cover points in `dv/coverage/cover_points.tsv` | yes |
+| `make test` | builds every testbench in parallel, then runs the unit, top-level and system tests of both blocks and the IOMMU reference model's own tests (directed, random on fixed seeds, performance targets) on `JOBS` workers (default one per core), with line, branch and cover-point coverage in every build | yes |
+| `make coverage` | merges the coverage of the bridge's test runs and prints line and branch coverage of the bridge's `rtl/` per unit and in total, and the cover points. It fails below 90% lines or branches or while a cover point is unhit. Exclusions are in `dv/coverage/exclusions.tsv`, cover points in `dv/coverage/cover_points.tsv`. The IOMMU's coverage is not merged yet | yes |
 | `make formal` | every SymbiYosys task of `dv/formal/` must end PASS, so an undecided proof fails | yes |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy, builds it at reduced sizes and runs its catching test. It fails on an unwaived survivor, a row that does not build or whose line is gone, a crash or a time-out | yes |
-| `make model` | rumur on the protocol models | no |
-| `make model-faulty` | copies of the message model with deliberate test bugs, each of which must fail with a counterexample | no |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` and `dv/mutants/mutants_iommu.tsv` to a copy, builds it at reduced sizes and runs its catching test. It fails on an unwaived survivor, a row that does not build or whose line is gone, a crash or a time-out | yes |
+| `make model` | rumur on the protocol models of both blocks (`MODEL_RUNS` picks configurations) | no |
+| `make model-faulty` | copies of the message model and the IOMMU invalidation model with deliberate test bugs, each of which must fail with a counterexample (`MODEL_BUGS` picks bugs) | no |
 | `make regress` | the four random top-level tests on seeds 1001 to 1050 on each reduced build | no |
 | `make age-area` | generic Yosys mapping of the full-size age matrix alone, for its cell count | no |
 | `make synth` | synthesis of the full-size build on ASAP7, unit by unit, with cells, area, flops, output drivers and slow-corner setup slack before placement | no |
 | `make synth-reduced` | the same at reduced sizes, with the speed script of the flow | no |
+| `make synth-iommu` | the same for the full-size IOMMU, with the speed script | no |
 | `make pnr`, `make pnr-synth` | layout, or synthesis only, of each unit alone at the layout sizes from one configuration and one SDC (Physical Layout, section 1). `PNR_UNITS` picks units | no |
 | `make gls` | synthesis of the top at the layout sizes and simulation of its netlist in Icarus | no |
 
