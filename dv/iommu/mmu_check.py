@@ -272,14 +272,17 @@ class MmuChecker:
 
     def _match_record(self, write, record, cycle, skip_dropped):
         model = self.model
+        if record.write != int(write):
+            return False
         queue = model.writes if write else model.reads
         passed = []
         for txn in queue[self.record_next[write]:]:
             if txn.state == LEFT_FORWARDED:
                 continue
             if txn.state == QUEUED:
-                options = [outcome for outcome in model.outcomes(txn) if model.record(txn, outcome) == record]
-                if not options:
+                # Entries leave in order, so a queued entry ahead of the record's
+                # owner was terminated unseen, with or without a record of its own
+                if not self._may_terminate(txn):
                     return False
                 model.resolve(txn, TERMINATE, cycle, exact=False)
             options = model.allowed_terminations(txn)

@@ -2,6 +2,7 @@
 # mmu_model.py : transaction-level reference model of the IOMMU
 # ============================================================================
 
+from bisect import bisect_left, bisect_right
 from collections import namedtuple
 
 from mmu_tables import (
@@ -329,8 +330,8 @@ class _Path:
         self.t_max = last_stamp
         self.final = final
         self.cached = cached
-        self.born = txn.stamp
-        self.killed = None
+        self.tags = {(None, self.epoch(txn.stamp)): txn.stamp}
+        self.groups = {}
         self.fills = []
         self.reads = []
         self.excluded = None
@@ -353,10 +354,18 @@ class _Path:
         return self.taken[:position] + [self.taken[position] + 1]
 
     def read(self, address):
-        states = self.model.memory.line_states(address, self.t_min, self.t_max)
+        # A line content seen again later is offered once, at its earliest
+        # stamp, because that choice allows every later read the others allow
+        states = []
+        seen = set()
+        for state in self.model.memory.line_states(address, self.t_min, self.t_max):
+            content = (state[1], tuple(state[2]))
+            if content not in seen:
+                seen.add(content)
+                states.append(state)
         stamp, resp, words = self.choose(states)
         self.t_min = max(self.t_min, stamp)
-        self.born = max(self.born, stamp)
+        self._tag([(killed, max(born, stamp)) for (killed, _), born in self.tags.items()])
         self.reads.append(address & ~63)
         return resp, words
 
@@ -364,9 +373,18 @@ class _Path:
         if not self.cached:
             return [None]
         bucket = self.model.candidates.get(kind, {}).get(owner, {})
-        usable = [candidate for candidate in bucket.values()
-                  if predicate(candidate) and self.usable(candidate)]
-        return [None] + usable
+        groups = {}
+        for candidate in bucket.values():
+            if predicate(candidate) and self.usable(candidate):
+                groups.setdefault(candidate._replace(born=0, killed=None), []).append(candidate)
+
+        # Entries that differ only in when they were filled and removed walk
+        # alike, so each such group is one choice that carries all their tags
+        hits = [None]
+        for members in groups.values():
+            self.groups[members[0]] = members
+            hits.append(members[0])
+        return hits
 
     def usable(self, candidate):
         """An entry removed by a command is usable only by a transaction accepted
@@ -380,14 +398,36 @@ class _Path:
             return False
         return not (self.final and command.completed_cycle is not None)
 
+    def epoch(self, stamp):
+        return bisect_right(self.model.commands, stamp, key=lambda command: command.stamp)
+
+    def _tag(self, pairs):
+        """Keep the earliest stamp of each removing command and epoch. Two stamps
+        with no command between them give the same entry, so only the earlier
+        one matters."""
+        tags = {}
+        for killed, born in pairs:
+            key = (killed, self.epoch(born))
+            if born < tags.get(key, INFINITY):
+                tags[key] = born
+        self.tags = tags
+
     def use(self, candidate):
-        self.born = max(self.born, candidate.born)
-        if candidate.killed is not None:
-            self.killed = candidate.killed if self.killed is None else min(self.killed, candidate.killed)
+        """Take on the tags of every entry of the group."""
+        pairs = []
+        for (killed, _), born in self.tags.items():
+            for member in self.groups.get(candidate, [candidate]):
+                if member.killed is None:
+                    combined = killed
+                else:
+                    combined = member.killed if killed is None else min(killed, member.killed)
+                pairs.append((combined, max(born, member.born)))
+        self._tag(pairs)
 
     def fill(self, kind, device, vmid, grain, base, value):
         if self.cached:
-            self.fills.append(Candidate(kind, device, vmid, grain, base, value, self.born, self.killed))
+            for (killed, _), born in self.tags.items():
+                self.fills.append(Candidate(kind, device, vmid, grain, base, value, born, killed))
 
 
 def _walk_error(resp):
@@ -795,6 +835,7 @@ class MmuModel:
             else:
                 self.ambiguous[txn.serial] = txn
                 self._contain_version += 1
+                self._check_forwarded_reads(txn)
         del self.in_flight[txn.serial]
         self._generate(txn)
         return txn.outcome
@@ -811,6 +852,25 @@ class MmuModel:
             self.records_pushed += 1
         if txn.write:
             self._contain_version += 1
+            self._check_forwarded_reads(txn)
+
+    def _check_forwarded_reads(self, writer):
+        """No read forwarded earlier may be one that `writer`, now known to have
+        faulted, contains."""
+        if FAULT not in {outcome.action for outcome in self.allowed_terminations(writer)}:
+            return
+        event = next((event for event in self.contain_events() if event.writer is writer), None)
+        if event is None:
+            return
+        first = bisect_left(self.reads, writer.cycle, key=lambda read: read.cycle)
+        for read in self.reads[first:]:
+            if read.state != LEFT_FORWARDED or not writer.older_than(read):
+                continue
+            if not event.fallback and read.device != writer.device:
+                continue
+            if self.containment(read) is True:
+                raise CheckError(f"{read} was forwarded at cycle {read.leave_cycle}, but {writer} "
+                                 f"faulted and contains it")
 
     def allowed_terminations(self, txn):
         if isinstance(txn.outcome, frozenset):
@@ -933,20 +993,10 @@ class MmuModel:
                 continue
             if txn.cycle >= event.ended:
                 continue
-            if txn.write or writer.strict:
-                verdict = True
-            elif writer.term_exact:
-                if txn.leave_cycle is None or txn.leave_cycle > event.cycle:
-                    verdict = True
-                else:
-                    verdict = None if txn.leave_cycle == event.cycle else False
-            elif txn.leave_cycle is None:
-                verdict = True
-            elif writer.response_cycle is not None and txn.leave_cycle >= writer.response_cycle:
-                verdict = True
-            else:
-                verdict = None
-            if verdict and (event.maybe or (event.race is not None and txn.cycle >= event.race)):
+            # A faulting write, relaxed ones included, holds every younger read
+            # until its termination, so no younger read escapes it
+            verdict = True
+            if event.maybe or (event.race is not None and txn.cycle >= event.race):
                 verdict = None
             if verdict is True:
                 return True

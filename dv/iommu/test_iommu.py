@@ -140,8 +140,6 @@ CASES = (
 
 # Failing cases that the project has accepted for now, each with its reason
 KNOWN_ISSUES = {
-    "test_random_mix-default-25": ("the reference model stops with more than 4096 walk paths for one "
-                                   "transaction (ModelError), so the run cannot be checked"),
     "test_cold_nested_walk-default-31": ("10 cycles pass from the upstream AR to the first walk read, over "
                                          "the 8 cycles per read of the target; the reads themselves are 5 "
                                          "apart"),

@@ -650,44 +650,78 @@ def test_same_cycle_aw_is_older_than_ar():
     bench.forward(read, cycle=write.leave_cycle + 1)
 
 
-def test_relaxed_fault_read_before_termination_is_free():
+def test_relaxed_fault_holds_younger_reads():
     bench, _ = contain_bench()
     data = bench.aw(0x9000, device=1, relaxed=1)
-    early = bench.ar(0x3000, device=1)
     late = bench.ar(0x1000, device=1)
-    same = bench.ar(0x1040, device=1)
-    assert bench.model.outcomes(early) == {forwarded(0x4000), CONTAINED_OUTCOME}
-    bench.forward(early, pa=0x4000)
-    bench.terminate(data, cycle=bench.cycle + 5)
-    bench.tick(5)
+    other = bench.ar(0x3000, device=2)
+    assert bench.model.outcomes(late) == {forwarded(0x2000), CONTAINED_OUTCOME}
+    bench.terminate(data)
     assert bench.model.outcomes(late) == {CONTAINED_OUTCOME}
     with pytest.raises(CheckError):
         bench.forward(late, pa=0x2000)
     bench.terminate(late)
-    assert bench.model.containment(same) is True
+    assert bench.only(other) == forwarded(0x4000)
+    bench.forward(other)
 
 
-def test_relaxed_fault_same_cycle_read_is_either():
+def test_relaxed_fault_same_cycle_read_is_contained():
     bench, _ = contain_bench()
     data = bench.aw(0x9000, device=1, relaxed=1)
     read = bench.ar(0x3000, device=1)
     bench.terminate(data, cycle=bench.cycle + 3)
     assert bench.model.outcomes(read) == {CONTAINED_OUTCOME}
-    bench.forward(read, pa=0x4000, cycle=data.leave_cycle)
-    assert read.outcome == forwarded(0x4000)
+    with pytest.raises(CheckError):
+        bench.forward(read, pa=0x4000, cycle=data.leave_cycle)
 
 
-def test_relaxed_fault_termination_unknown_gives_both():
+def test_read_forwarded_ahead_of_relaxed_fault_is_an_error():
     bench, _ = contain_bench()
     data = bench.aw(0x9000, device=1, relaxed=1)
     read = bench.ar(0x3000, device=1)
+    bench.forward(read, pa=0x4000)
+    with pytest.raises(CheckError, match="faulted and contains it"):
+        bench.terminate(data)
+
+
+def test_read_forwarded_ahead_of_unseen_relaxed_fault_is_an_error():
+    bench, _ = contain_bench()
+    data = bench.aw(0x9000, device=1, relaxed=1)
+    read = bench.ar(0x3000, device=1)
+    bench.forward(read, pa=0x4000)
     bench.data(data)
-    bench.check.up_b(bench.tick(), 0, RESP_SLVERR)
-    read.leave_cycle = data.response_cycle - 1
-    assert bench.model.containment(read) is None
-    read.leave_cycle = data.response_cycle
-    assert bench.model.containment(read) is True
-    read.leave_cycle = None
+    with pytest.raises(CheckError, match="faulted and contains it"):
+        bench.check.up_b(bench.tick(), 0, RESP_SLVERR)
+
+
+def test_record_passes_unseen_contained_write():
+    bench, _ = contain_bench()
+    data = bench.aw(0x9000, device=1)
+    held = bench.aw(0x1000, device=1)
+    other = bench.aw(0x9000, device=2)
+    data_record = bench.record(data)
+    other_record = bench.record(other)
+    for txn in (data, held, other):
+        bench.data(txn)
+    bench.terminate(data)
+    assert bench.model.outcomes(held) == {CONTAINED_OUTCOME}
+    bench.check.fault_record(bench.tick(), data_record)
+    bench.check.fault_record(bench.tick(), other_record)
+    assert held.outcome == CONTAINED_OUTCOME
+    assert other.outcome.action == FAULT
+    with pytest.raises(CheckError):
+        bench.check.fault_record(bench.tick(), other_record)
+
+
+def test_record_cannot_pass_queued_forwarding_write():
+    bench, _ = contain_bench()
+    mapped = bench.aw(0x1000, device=2)
+    faulting = bench.aw(0x9000, device=3)
+    record = bench.record(faulting)
+    bench.data(mapped)
+    bench.data(faulting)
+    with pytest.raises(CheckError):
+        bench.check.fault_record(bench.tick(), record)
 
 
 def test_clear_releases_later_transactions_only():

@@ -87,12 +87,7 @@ CASES = (
 CASES += [("tb_system", "test_random_mix", "default", 212)]
 
 # Failing cases that the project has accepted for now, each with its reason
-KNOWN_ISSUES = {
-    "test_random_mix-default-212": (
-        "IOMMU checker: the fault record of write AW#112 is read while the older contained write AW#111 "
-        "has not had its B, and the checker requires the still-queued AW#111 to own the record instead "
-        "of letting it end without one"),
-}
+KNOWN_ISSUES = {}
 
 
 def sources_of(path, sources=None, includes=None):
