@@ -423,6 +423,13 @@ async def test_fault_queue_overflow(dut):
     await env.regs.enable(fault_irq=True)
     await env.wait_cycles(4)
     require(int(dut.irq.value) == 1, "interrupt low with OVERFLOW set and its enable on")
+
+    # A zero written to OVERFLOW, and the same bit written to another register, leave it set
+    await env.regs.write("FLT_STATUS", 0)
+    await env.regs.write("INV_DEVICE", mm.FLT_OVERFLOW)
+    status = await env.regs.read("FLT_STATUS")
+    require(status & mm.FLT_OVERFLOW, f"FLT_STATUS 0x{status:x}, OVERFLOW cleared by a write of zero or of "
+            f"another register")
     await env.regs.write("FLT_STATUS", mm.FLT_OVERFLOW)
     status = await env.regs.read("FLT_STATUS")
     require(status == 0, f"FLT_STATUS 0x{status:x} after the overflow clear")
