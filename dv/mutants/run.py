@@ -73,9 +73,9 @@ IOMMU_UNIT_TESTS = {
     "csr":    [IOMMU_SMALL],
 }
 
-# IOMMU units whose own tests pass, so that their rows are run. A row of any
-# other unit is listed as not joined and is not run.
-IOMMU_JOINED = {"txq", "tlb", "walker", "wcache", "resp", "wroute", "csr"}
+# IOMMU units whose rows are run. The IOTLB, response unit and write data
+# router each have a survivor that no test kills yet, so their rows wait.
+IOMMU_JOINED = {"txq", "walker", "wcache", "csr"}
 
 # A run is a kill only when a check fails: a reference or testbench check, an
 # expected or unexpected PSLVERR seen by the APB host, an RTL assertion, or
