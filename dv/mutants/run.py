@@ -343,7 +343,7 @@ def main():
         waiting = [row for row in chosen if row["unit"] not in IOMMU_JOINED]
         chosen = [row for row in chosen if row["unit"] in IOMMU_JOINED]
         for row in waiting:
-            print(f"{row['id']}: not joined, the {row['unit']} unit's own tests do not pass yet", flush=True)
+            print(f"{row['id']}: not joined, the {row['unit']} unit's survivors have no test or proof yet", flush=True)
     if args.search:
         for row in chosen:
             row["catching_test"] = ""

@@ -43,6 +43,82 @@ are listed under Known issues.
 - APB4 registers with an 8-entry error log, an interrupt and a quiesce-and-drain handshake. The C register header is `sw/agl_iocb_regs.h`.
 - Every AXI ready and every other output is driven from a flop.
 
+## Angelica-IOMMU
+
+Angelica-IOMMU is a two-stage I/O memory management unit that is placed in
+front of the bridge, or in front of any AXI4 slave. A DMA master addresses
+memory with an I/O virtual address and a device ID carried in AWUSER and
+ARUSER. The IOMMU finds the device's context, translates the address through
+the device's stage-1 tables and the virtual machine's stage-2 tables, checks
+permissions and forwards the transaction with the physical address. A
+transaction that fails is answered SLVERR and recorded in a fault queue, and a
+failed write contains its device so that a flag written after lost data never
+becomes visible. Its downstream port matches the bridge's AXI slave port
+signal for signal. The ports, formats, registers and rules are given in the
+Angelica-IOMMU Interface Specification (`doc/iommu.rst`). The block is under
+development, and coverage, proofs, layout and its release follow in later
+work.
+
+```
+                 +-------------------------------------------------------------+
+  AXI4 AW/W/B <->| AW translation queue --+--> write data router --------------|--> AXI4 AW/W/B
+  (IOVA, device) |   (16, in order)       |    (forward or drain per AW)       |    (PA, to the bridge)
+                 |        |  ^            v                                     |
+                 |        v  |     response unit (per-ID counters, local  <-----|--- B / R
+                 |   IOTLB (64, two lookup ports)   SLVERR responses, drain)    |
+                 |        ^  |            ^                                     |
+  AXI4 AR/R  <-->| AR translation queue --+-- read gate ----------------------- |--> AXI4 AR/R
+                 |        |  ^                                                  |
+                 |        v  |                                                  |
+                 |   table walker (8 slots, nested walks) <-> walk caches  -----|--> walk port (AR/R)
+  APB4       <-->| control and status (registers, fault queue, containment,    |
+  irq_o      <-- |   invalidation sequencer, event counters)                   |
+                 +-------------------------------------------------------------+
+```
+
+### Features
+
+- AXI4 slave with 512-bit data, 8-bit IDs and 64-bit IOVAs, a 16-bit device ID and the relaxed-ordering bit in AWUSER, and the device ID in ARUSER. The downstream AXI4 master matches the bridge's slave port, and the read-only walk port fetches one 64-byte line per table read with up to 8 reads outstanding.
+- Device contexts in a table at `DCT_BASE`, stage 1 and stage 2 each off, three-level or four-level, with 4 KiB, 2 MiB and 1 GiB pages at both stages and nested walks.
+- A 64-entry IOTLB with two lookup ports, a 16-entry context cache, a 16-entry stage-1 walk cache and a 32-entry stage-2 TLB. A hit whose permissions fail walks again, so every fault record is exact.
+- Two translation queues of 16 that translate out of order and issue in order, with walks joined per device and page. Reads wait behind older strict writes, and behind relaxed writes until their translation is known.
+- Per-ID response order across forwarded and terminated transactions, with an R mux that may switch at any beat.
+- Six invalidation commands with an epoch and a completion that waits only for the traffic that could use a removed entry.
+- A 16-record fault queue, containment of a device after a failed write in an 8-entry table with an all-devices fallback, five event counters and a level interrupt. The C register header is `sw/agl_iommu_regs.h`.
+- Every size is a parameter. Every output is driven from a flop.
+
+### Measured results
+
+The IOMMU figures are listed below. Each performance run uses the full-size build, covers at least 20,000 lines and asserts its target.
+
+| Check or target | Result | Make target | Revision |
+|---|---|---|---|
+| IOTLB hits, single-line reads and writes 50/50 on 16 IDs (target at least 1.8 lines per cycle, hit latency at most 4 cycles on AW and AR and 2 on B and R) | 1.979 lines per cycle, 20,480 lines in 10,350 cycles, hit latency 4 cycles to downstream AW and AR valid and 1 cycle to upstream B and R valid (`test_hit_throughput`) | `make test` | 17acf14 |
+| Writes in 4 KiB bursts on one ID, each to a new page, nested four-level stages, 4 KiB stage-1 and 2 MiB stage-2 pages, walk caches warm (target at least 0.9 lines per cycle) | 0.994 lines per cycle, 20,480 lines in 320 bursts, 1.00 walk read per burst (`test_nested_write_bursts`) | `make test` | 17acf14 |
+| Reads in 4 KiB bursts on 16 IDs, each to a new page, the same tables (target at least 0.85 lines per cycle) | 0.989 lines per cycle, 20,480 lines in 320 bursts, 1.00 walk read per burst (`test_nested_read_bursts`) | `make test` | 17acf14 |
+| Cold nested walk with two four-level stages (target within 25 table reads, each adding at most 8 cycles) | 25 table reads, but up to 10 cycles added for the first read, so the target is missed (`test_cold_nested_walk`, a known issue) | `make test` | 17acf14 |
+| Bridge targets with the IOMMU in front on IOTLB hits (writes at least 0.9, reads at least 0.85 lines per cycle) | writes 0.995 and reads 0.994 lines per cycle, 20,480 lines each (`test_write_throughput_through_iommu`, `test_read_throughput_through_iommu`) | `make test` | 17acf14 |
+| Tests | 435 cases of both blocks: 434 passed and the known issue `test_cold_nested_walk` failed, in 9.1 minutes on 6 workers. The IOMMU's share is 65 top-level cases, 66 walker and response unit bench cases, 10 system cases and 74 tests of the reference model | `make test` | 17acf14 |
+| Lint and elaboration of the full and reduced builds | clean | `make lint`, `make elab` | 17acf14 |
+| Full-size synthesis (no negative setup slack at 2.604 ns) | 304,836 cells, 41,816 um2, 42,307 flops, no macros, worst setup slack on flop D pins before placement at the slow corner +706.2 ps (AR queue). Per unit: AW queue +755.5, AR queue +706.2, IOTLB +954.6, walker +1,011.2, walk caches +975.3, write data router +1,130.1, response unit +820.3, control +913.7 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,332.9 ps. Mapped in 24 minutes with the speed script | `make synth-iommu` | bebaed7 |
+| Invalidation model | both configurations pass with every cover point reached: one write and two reads 1,058,810 states in 150 s, two writes and one read 1,056,904 states in 131 s | `make model MODEL_RUNS=iommu_inv.m` | 2de89bf, run before a three-line comment of that revision was added |
+| Deliberate model bugs | all 12 deliberate test bugs of the invalidation model (section 14.4 of the Angelica-IOMMU Interface Specification, each applied to a copy) are caught with counterexamples of 7 to 17 steps | `make model-faulty MODEL_BUGS=iommu_inv.m` | 2de89bf, as above |
+| Mutants (30 faults, at most two waived) | 30 one-line faults drawn across the seven units (deliberate test bugs, applied to copies only). In one run of every row outside CI (1303947, and M26 again on 081b7b8 after its new check), 24 were killed and 6 survived. M03 and M05 are waived as reset values overwritten before any read. M06, M08, M23 and M25 survive (see Known issues), so only the 19 rows of the AW and AR queues, walker, walk caches and control unit run in `make mutants`, where 17 of the 19 are killed and the two waived rows survive | `make mutants` | 17acf14 |
+
+### Known issues
+
+| Item | Reason |
+|---|---|
+| cold walk, first read | `test_cold_nested_walk` fails and is listed as a known issue. A cold nested walk makes 25 table reads 5 cycles apart and broadcasts 7 cycles after the last read returns, but 10 cycles pass from the upstream AR to the first walk read (IOTLB lookup, walk request and grant, context step), over the 8 cycles per read of the target. The walk as a whole is within 25 reads of 108 cycles. |
+| mutants not yet joined | M06 and M08 (IOTLB replacement), M23 (R mux preference after reset) and M25 (a reset value of the write data router) survive every test, and the specification leaves replacement and the order between sources free, so no test of the specification can see M06, M08 and M23. The IOTLB, response unit and write data router rows therefore do not run in `make mutants` until each survivor has a test or an equivalence proof. M03 and M05 are waived as reset values overwritten before any read. |
+| coverage, proofs and layout | IOMMU line, branch and cover-point coverage is not merged or gated, no SymbiYosys proof of the IOMMU exists, and the IOMMU has not been laid out. These follow in later work. |
+| model checks | The reference model accepts a superset of what the specification allows where an outcome depends on cache state it does not track: it counts every walk it considered as a possible fill, does not exclude fills of old-epoch walks and does not model the removal of overlapping IOTLB entries, so some stale uses would pass. It infers terminations from the ports, takes invalidation completion at the register read that sees BUSY low, checks the interrupt only when it changes, and does not check EVT_MISSES or EVT_WALK_READS exactly. The three 20,000-line performance runs compare each downstream address with the model's translation of its page instead of running the full checker, which is too slow at that length. |
+| invalidation model size | The invalidation model has no configuration with both queues full, and leaves out faults, re-walks after a failed permission check, containment, local responses, write data, more than one AXI ID, downstream backpressure, more than one mapping change per run and more than one walk slot (Angelica-IOMMU Interface Specification, section 14). |
+| walk request order | A translation queue holds its walk request until it is granted, so an older entry that starts waiting later waits behind it, and a request whose entry has left through containment still takes a walk that serves nobody. |
+| system test limits | The system test keeps the containment table at 8 entries and reads CONT_STATUS only after traffic has drained, has no reset test and no relaxed flag, and serves the page tables from their own memory model. |
+| FIXED and malformed WRAP bursts through both blocks | The IOMMU forwards FIXED and malformed WRAP bursts, and the bridge answers them SLVERR without opening containment (Interface Specification, section 8.3), so a strict flag written after such a data write is committed. Each block follows its own specification, but the pair does not keep a flag behind its data for these bursts. |
+| response rate near terminations | While a local response waits for older responses of its ID, the response unit samples each downstream B or R a cycle before taking it, which halves the downstream response rate of that channel until the local response has gone. |
+
 ## Repository
 
 | Folder | Contents |
@@ -85,7 +161,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, boolecto
 | `make pnr`, `make pnr-synth` | layout, or synthesis only, of each unit alone at the layout sizes from one configuration and one SDC (Physical Layout, section 1). `PNR_UNITS` picks units | no |
 | `make gls` | synthesis of the top at the layout sizes and simulation of its netlist in Icarus | no |
 
-Most top-level tests run at reduced sizes (32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue). The performance targets, one random run, a sweep of six directed tests and three control tests run at full size. Verilator counts statement blocks and branch arms, so a continuous assignment has no line of its own in the coverage figures. The specification lists no cover points of its own, so a test plan case has a cover point only where its stimulus names an event that the RTL or the fabric ports show.
+Most top-level tests run at reduced sizes (32 write and read trackers, 64 records, 64 B slots, 32-entry AR queue). Most IOMMU tests run at reduced sizes too (translation queues of 4, 8 IOTLB entries, 2 walk slots, walk caches of 2, 2 and 4, 2 local responses, `OUTSTANDING` 8, 4 fault records, 2 containment entries), and its performance runs, one random run and four directed tests run at full size. The performance targets, one random run, a sweep of six directed tests and three control tests run at full size. Verilator counts statement blocks and branch arms, so a continuous assignment has no line of its own in the coverage figures. The specification lists no cover points of its own, so a test plan case has a cover point only where its stimulus names an event that the RTL or the fabric ports show.
 
 ## Measured results
 
@@ -110,7 +186,7 @@ The results are listed below. The revision is the commit measured. The RTL of re
 | Full-size synthesis (no negative setup slack at 2.604 ns) | 916,916 cells, 117,931 um2 with 19 macros, 99,982 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +744.0 ps (control). Per unit: front end +961.6, ordering +849.2, snoop +1,022.1, read +1,035.3, fabric +1,205.3, merge +1,269.2, buffers +1,547.4, control +744.0 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,421.8 ps. Read in 1 minute, mapped in 55 minutes with the area script beside five unit layouts, 2.5 GB peak | `make synth` | 97c75b8 |
 | Reduced synthesis (32/32/64/64/32 sizes, speed script) | 225,703 cells, 35,010 um2 with 19 macros, 31,886 flops, worst setup slack +736.1 ps (ordering). Per unit: front end +1,058.2, ordering +736.1, snoop +1,283.5, read +940.8, fabric +1,159.8, merge +1,461.0, buffers +1,712.0, control +918.4 ps. No data endpoint fails and every output is driven by a flop. 14 minutes in all | `make synth-reduced` | 26ed841 |
 | Age matrix alone at 128 entries | 98,300 cells and 8,128 flops, against 180,989 cells and 16,384 flops before the single-triangle rework | `make age-area` | b1762d1, and 976fe15 before it |
-| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC) | the front end (21,569 cells), ordering (6,289), fabric (17,572), merge (4,540) and control (5,139) units pass, with worst WC setup +71.9 ps and worst hold +14.5 ps. The snoop unit routes every net and meets timing (WC setup +30.8 ps, hold +23.1 ps) but leaves two DRC violations. The read engine (+525.7 ps WC setup after global routing) and the buffers (+182.9 ps) did not finish detailed routing, so `make pnr` has not passed for the whole block. Details are in the Physical Layout document, section 4 | `make pnr` | 97c75b8, ordering, merge and control 5b226f7 with the same RTL |
+| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC) | the front end (21,569 cells), ordering (6,289), fabric (17,572), merge (4,540), control (5,139) and snoop (19,778) units pass, with worst WC setup +29.6 ps and worst hold +14.5 ps. The read engine (+525.7 ps WC setup after global routing) and the buffers (+182.9 ps) did not finish detailed routing, so `make pnr` has not passed for the whole block. Details are in the Physical Layout document, section 4 | `make pnr` | 97c75b8, ordering, merge and control 5b226f7 with the same RTL, snoop f8ab17d (same RTL) with its clock pin placement added |
 | Netlist simulation | netlist of the top at the layout sizes (87,834 cells) in Icarus: started from unknown state, all 17 control outputs are known in every one of 205 sampled cycles from the fourth reset cycle on, and `test_incr_full_lines` (91 s) and `test_read_behind_strict_write` (180 s) pass through the home and reference models. 12 minutes in all | `make gls` | 6c64c79 |
 
 ## Known issues
@@ -120,10 +196,10 @@ Each entry below is a failing test, a missed target, an unmet check or a known w
 | Item | Reason |
 |---|---|
 | merge window not reachable at the ports | A snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 of the fabric protocol (Interface Specification, section 3.5) no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the unit tests and proof of the ordering engine, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof does not model. |
-| CI time | The last `.ci/run` passed in 72 minutes on this 8-core machine beside three unit layouts and other runs, over the half-hour aim, and the run before it, with two layouts beside it, took 45 minutes. A quiet machine and a 2-core machine have not been timed, and a 2-core machine may come near the two-hour limit. |
+| CI time | `.ci/run` on a fresh clone of 17acf14 with an empty HOME passed in 47 minutes, pinned to six of this machine's eight cores while a second run of the same clone was pinned to the other two. That two-core run finished lint, elaboration, the proofs and the tests (434 passed and the one known issue, 21 minutes of tests) in its first 49 minutes and was still in its mutant runs when the work stopped, so the two-hour limit on a two-core machine is not shown to be met, and the half-hour aim is missed. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | equal ages in the reissue order | Section 3.7 of the Interface Specification reissues a write before a read of the same age. The age hold tests accept equal ages in either order, and no test checks the write-first rule. |
-| layout | `make pnr` has not passed for three units after two or more attempts each. The snoop unit (second attempt) routes every net and meets setup and hold at WC and BC, but leaves two M5 spacing violations between the `clk_i` pin and two `line_i` pins at the die edge, which a pin placement that keeps them apart should remove. The read engine (second attempt, +525.7 ps WC setup after global routing, 6,104 violations after the first router pass) and the buffers (fifth attempt, +182.9 ps, 1,130 violations, stopped by the kernel for lack of memory) did not finish detailed routing. Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
+| layout | `make pnr` has not passed for two units after two or more attempts each. The read engine (second attempt, +525.7 ps WC setup after global routing, 6,104 violations after the first router pass) and the buffers (fifth attempt, +182.9 ps, 1,130 violations, stopped by the kernel for lack of memory) did not finish detailed routing. Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | One live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the delivery bound of the reorder buffer only at two trackers. A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states that the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | A merge done that arrives after a drop is outside the environment of the ordering proof (the merge engine excludes it, and simulation checks it). The ordering proof and unit bench query only trackers that hold or receive a grant, while the snoop unit also queries a tracker whose record was still requesting at the lookup (force and drop stay low and the answer is `RELEASED`), which is reasoned, not proved. |
