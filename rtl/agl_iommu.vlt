@@ -20,8 +20,3 @@ lint_off -rule SYNCASYNCNET -file "*/rtl/iommu/agl_mmu_*.sv" -match "*'rst_ni'"
 // The lookup key stage of the walker reads only its step's fields of the
 // whole slot state and line
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/iommu/agl_mmu_walk_step.sv" -match "*'key_*"
-
-// Assertions disable on the reset port, which Verilator takes for a
-// synchronous use when the queue or the IOTLB is linted as its own top
-lint_off -rule SYNCASYNCNET -file "*/rtl/iommu/agl_mmu_txq*.sv"
-lint_off -rule SYNCASYNCNET -file "*/rtl/iommu/agl_mmu_tlb*.sv"
