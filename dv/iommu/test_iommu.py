@@ -2,12 +2,10 @@
 # test_iommu.py : pytest runner for the IOMMU top-level cocotb tests
 # ============================================================================
 
-import fcntl
 import functools
 import json
 import os
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -18,6 +16,10 @@ from cocotb_tools.runner import get_runner
 ROOT = Path(__file__).resolve().parents[2]
 TB_DIR = ROOT / "dv" / "iommu"
 BUILD_DIR = ROOT / "build" / "iommu"
+
+# The result parser, build lock and file list reader are shared with the top-level runner
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+from test_top import BuildLock, failure, file_list  # noqa: E402
 
 # RTL may be taken from another tree (a snapshot of a commit, for example)
 RTL_ROOT = Path(os.environ.get("AGL_RTL_ROOT", ROOT))
@@ -146,41 +148,8 @@ KNOWN_ISSUES = {
 }
 
 
-def file_list(path):
-    """Every source named by a Verilator file list, nested lists included."""
-    files = [path]
-    for line in path.read_text().split():
-        word = line.replace("${AGL_ROOT}", str(RTL_ROOT))
-        if word.startswith("+incdir+"):
-            folder = Path(word[len("+incdir+"):])
-            files += sorted(folder.glob("*.svh"))
-        elif word.endswith(".f"):
-            files += file_list(Path(word))
-        elif word.endswith((".sv", ".svh", ".v")):
-            files.append(Path(word))
-    return files
-
-
 def build_dir(name):
     return BUILD_DIR / (f"{name}-cov" if COVERAGE else name)
-
-
-class BuildLock:
-    """Holds one build folder while it is checked and built, so that
-    pytest-xdist workers never write one Verilator build at once."""
-
-    def __init__(self, folder):
-        self.path = folder.parent / f"{folder.name}.lock"
-
-    def __enter__(self):
-        self.path.parent.mkdir(parents=True, exist_ok=True)
-        self.handle = self.path.open("w")
-        fcntl.flock(self.handle, fcntl.LOCK_EX)
-        return self
-
-    def __exit__(self, *exc):
-        fcntl.flock(self.handle, fcntl.LOCK_UN)
-        self.handle.close()
 
 
 TOPLEVEL = "agl_iommu_tb"
@@ -274,20 +243,6 @@ def run(module, testcase, build_name, seed):
         # A failed test or simulator stop; the results file decides below
         pass
     return results
-
-
-def failure(results, testcase):
-    """Reason the run failed, or None when it passed."""
-    if not results.exists():
-        return f"{testcase}: the simulation left no results file"
-    tree = ElementTree.parse(results)
-    cases = [case for case in tree.iter("testcase") if case.get("name", "").endswith(testcase)]
-    if not cases:
-        return f"{testcase}: the test did not run"
-    for case in cases:
-        if case.find("failure") is not None or case.find("error") is not None:
-            return f"{testcase}: failed, see {results.parent / 'sim.log'}"
-    return None
 
 
 def case_id(case):

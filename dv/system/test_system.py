@@ -2,12 +2,10 @@
 # test_system.py : pytest runner for the IOMMU and bridge system tests
 # ============================================================================
 
-import fcntl
 import functools
 import json
 import os
 import sys
-import xml.etree.ElementTree as ElementTree
 from contextlib import contextmanager
 from pathlib import Path
 
@@ -19,6 +17,10 @@ from cocotb_tools.runner import get_runner
 ROOT = Path(__file__).resolve().parents[2]
 SYSTEM_DIR = ROOT / "dv" / "system"
 BUILD_DIR = ROOT / "build" / "system"
+
+# The result parser and build lock are shared with the top-level runner
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+from test_top import BuildLock, failure  # noqa: E402
 
 # Perf figures go beside the bridge's, where make test prints them
 RESULTS_DIR = ROOT / "build" / "dv"
@@ -118,24 +120,6 @@ def rtl_sources():
 
 def build_dir(name):
     return BUILD_DIR / (f"{name}-cov" if COVERAGE else name)
-
-
-class BuildLock:
-    """Holds one build folder while it is checked and built, so that
-    pytest-xdist workers never write one Verilator build at once."""
-
-    def __init__(self, folder):
-        self.path = folder.parent / f"{folder.name}.lock"
-
-    def __enter__(self):
-        self.path.parent.mkdir(parents=True, exist_ok=True)
-        self.handle = self.path.open("w")
-        fcntl.flock(self.handle, fcntl.LOCK_EX)
-        return self
-
-    def __exit__(self, *exc):
-        fcntl.flock(self.handle, fcntl.LOCK_UN)
-        self.handle.close()
 
 
 @functools.lru_cache(maxsize=None)
@@ -249,20 +233,6 @@ def run(module, testcase, build_name, seed):
         else:
             os.environ["AGL_BUILD_PARAMS"] = saved_params
     return results
-
-
-def failure(results, testcase):
-    """Reason the run failed, or None when it passed."""
-    if not results.exists():
-        return f"{testcase}: the simulation left no results file"
-    tree = ElementTree.parse(results)
-    cases = [case for case in tree.iter("testcase") if case.get("name", "").endswith(testcase)]
-    if not cases:
-        return f"{testcase}: the test did not run"
-    for case in cases:
-        if case.find("failure") is not None or case.find("error") is not None:
-            return f"{testcase}: failed, see {results.parent / 'sim.log'}"
-    return None
 
 
 def case_id(case):

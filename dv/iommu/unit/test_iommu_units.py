@@ -2,7 +2,6 @@
 # test_iommu_units.py : pytest runner for the IOMMU unit testbenches
 # ============================================================================
 
-import fcntl
 import functools
 import os
 import re
@@ -18,6 +17,10 @@ from cocotb_tools.runner import get_runner
 UNIT_DIR = Path(__file__).resolve().parent
 ROOT = Path(os.environ.get("AGL_ROOT") or UNIT_DIR.parents[2]).resolve()
 BUILD_DIR = ROOT / "build" / "iommu-unit"
+
+# The build lock is shared with the top-level runner
+sys.path.insert(0, str(UNIT_DIR.parents[1] / "tests"))
+from test_top import BuildLock  # noqa: E402
 
 # Compile jobs per build, two unless the caller has room for more
 BUILD_JOBS = int(os.environ.get("AGL_BUILD_JOBS", "2"))
@@ -179,24 +182,6 @@ def unit_sources(name):
 
 def build_dir(name):
     return BUILD_DIR / (f"{name}-cov" if COVERAGE else name)
-
-
-class BuildLock:
-    """Holds one build folder while it is checked and built, so that
-    pytest-xdist workers never write one Verilator build at once."""
-
-    def __init__(self, folder):
-        self.path = folder.parent / f"{folder.name}.lock"
-
-    def __enter__(self):
-        self.path.parent.mkdir(parents=True, exist_ok=True)
-        self.handle = self.path.open("w")
-        fcntl.flock(self.handle, fcntl.LOCK_EX)
-        return self
-
-    def __exit__(self, *exc):
-        fcntl.flock(self.handle, fcntl.LOCK_UN)
-        self.handle.close()
 
 
 @functools.lru_cache(maxsize=None)
