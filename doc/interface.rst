@@ -90,9 +90,10 @@ Constant              Value Meaning
 2. Ports
 ========
 
-Every output leaves a flop. Every input is registered before it reaches logic
-with fan-out. Struct ports are packed, with the first field of the struct in
-the most significant bits.
+Every output leaves a flop. Inputs can reach logic in the cycle they are
+sampled, and the setup and hold budget of every port is given in the Physical
+Layout specification, section 2. Struct ports are packed, with the first field
+of the struct in the most significant bits.
 
 2.1 Clock, reset and sideband
 -----------------------------
@@ -522,10 +523,10 @@ spans listed below.
 ============ ============================ =====================================================================================================
 Request      Pending from                 Pending until
 ============ ============================ =====================================================================================================
-write line   the handshake of its AW      its line record ends (section 4.2), including an orphan that ends at its late response (section 8.2)
+write line   the handshake of its AW      its line record ends (section 4.2), including an orphan (section 8.2)
 read         the handshake of its AR      every read tracker of the read has been freed. A tracker is freed once its line has given its last
-                                          R beat and, for a line whose request timed out, once the late response, or for a retried line the
-                                          answer to its credited reissue (section 8.2), has arrived
+                                          R beat and, for a line whose request timed out, once the home has answered its last request,
+                                          which after a ``RETRY`` is the credited reissue (section 8.2)
 ============ ============================ =====================================================================================================
 
 AWREADY is low in cycle n+1 when the count after cycle n is 2^14 k - 1 for
@@ -533,10 +534,11 @@ some k, so that the next AW would open a new quarter, and a request whose age
 lies in the quarter before the current one is pending. The hold comes on top
 of the other conditions that hold AWREADY low and applies to AWs of both
 classes. A request counts as pending in the cycle of the port event that
-ends it, and stops holding AWREADY from the 12th cycle after that event. The
-event is the ``COMP``, the ``ERROR``, the ``RETRY`` that passes RETRY_LIMIT or
-the late response arriving, the ``CANCEL`` or ``SNP_RSP`` leaving, or the
-last R beat being taken. A write line that retires without fabric traffic ends when it retires
+ends it, and stops holding AWREADY no later than the 12th cycle after that
+event. The event is the ``COMP``, the ``ERROR``, the ``RETRY`` that passes
+RETRY_LIMIT or the late answer that ends a timed-out request (section 8.2)
+arriving, the ``CANCEL`` or ``SNP_RSP`` leaving, or the last R beat being
+taken. A write line that retires without fabric traffic ends when it retires
 (section 4.3) and the previous line to the same address has ended.
 
 For example, with one read of age 5 pending, the AWs of ages 6 to 32,767 are
@@ -625,11 +627,12 @@ record never ends because its tracker retired.
   before its request was sent), once its predecessor has ended.
 * It has failed or timed out, holds no grant and has no request outstanding
   or retried, once its predecessor has ended. A retried line that fails or
-  times out keeps its record until its reissue, spends the reissue on a
-  credited request and discards the answer (a ``GRANT`` is answered with
-  ``CANCEL``), so the credit grant is never lost.
-* The late response to its timed-out request or commit arrives. A late
-  ``GRANT`` or ``GRANT_DATA`` is answered with ``CANCEL`` first.
+  times out keeps its record and spends its reissue as sections 8.2 and 8.3
+  give.
+* The late answer to its timed-out request or commit arrives. A late
+  ``GRANT`` or ``GRANT_DATA`` is answered with ``CANCEL`` first, and a late
+  ``RETRY`` within RETRY_LIMIT leads to a credited reissue whose answer ends
+  the record (section 8.2).
 
 4.3 Ordering and commit
 -----------------------
@@ -670,7 +673,8 @@ A B slot counts the open lines of its AW. A line closes its count on ``COMP``,
 on retirement without fabric traffic, or on failure. B is sent when the count
 is zero, the last line has been made, and every older AW of the same ID has
 sent its B. BRESP is SLVERR when any line of the AW failed, was rejected,
-received ``COMP`` with error, or carried poison from ``GRANT_DATA``, and OKAY
+timed out (including a ``COMMIT`` whose ``COMP`` timed out), received ``COMP``
+with error, or sent a ``COMMIT`` carrying poison from ``GRANT_DATA``, and OKAY
 otherwise. B responses of different IDs are not ordered against each other.
 EXOKAY and DECERR are never returned.
 
@@ -682,14 +686,17 @@ accepted before it. An AW accepted in the same cycle as the AR counts as
 older. The AR waits in the AR queue, in acceptance order, until the committed
 strict sequence reaches its stamp, so a read issues only after every strict
 write accepted before it has committed. The AR then passes the gate, is split
-into lines, and each line takes a read tracker and sends ``READ``.
+into lines, and each line takes a read tracker and sends ``READ``. As with
+writes, a WRAP read that comes back to its first line reads that line again.
 
 R returns the bursts of one ID in AR order, and the beats of one burst are
 never interleaved with another burst of the same ID. Beats of different IDs
 may interleave. RDATA carries the whole line holding the beat, so lanes
 outside the beat's active bytes carry the line's other bytes. RRESP is SLVERR
-for every beat of a line that got ``ERROR`` (zero data) or poisoned
-``READ_DATA`` (data as received), and OKAY otherwise.
+with zero data on every beat of a rejected read, of a read answered by
+containment (section 8.3), and of a line that got ``ERROR``, passed the retry
+limit or timed out. It is SLVERR with the data as received on every beat of a
+line whose ``READ_DATA`` is poisoned, and OKAY on every other beat.
 
 5.1 Sequence hold
 -----------------
@@ -854,24 +861,29 @@ Each error sets its sticky bit in ERR_STATUS and pushes an entry into the
 8-entry error log. A full log drops the entry and sets the overflow bit. The
 cases are listed below.
 
-============================== ========================================== =============================== ===========
-Event                          Line outcome                               AXI response                    Log type
-============================== ========================================== =============================== ===========
-rejected write burst           one zero-mask line, no fabric traffic      B SLVERR                        none
-rejected read burst            no fabric traffic                          R SLVERR, zero data, every beat none
-exclusive access (AxLOCK set)  normal access                              OKAY                            none
-``ERROR`` on a write request   failed, not committed                      B SLVERR                        fabric
-``ERROR`` on a read            no data                                    R SLVERR, zero data             fabric
-``COMP`` with error            committed                                  B SLVERR                        fabric
-poison on ``READ_DATA``        data as received                           R SLVERR                        poison
-poison on ``GRANT_DATA``       merged line committed with poison set      B SLVERR                        poison
-retries above RETRY_LIMIT      failed, not committed                      B or R SLVERR                   retry limit
-no response within the timeout failed, record waits for the late response B or R SLVERR                   timeout
-============================== ========================================== =============================== ===========
+========================================= ============================================= =============================== ===========
+Event                                     Line outcome                                  AXI response                    Log type
+========================================= ============================================= =============================== ===========
+rejected write burst                      one zero-mask line, no fabric traffic         B SLVERR                        none
+rejected read burst                       no fabric traffic                             R SLVERR, zero data, every beat none
+exclusive access (AxLOCK set)             normal access                                 OKAY                            none
+``ERROR`` on a write request              failed, not committed                         B SLVERR                        fabric
+``ERROR`` on a read                       no data                                       R SLVERR, zero data             fabric
+``COMP`` with error                       committed                                     B SLVERR                        fabric
+poison on ``READ_DATA``                   data as received                              R SLVERR                        poison
+poison on ``GRANT_DATA``                  merged line committed with poison set         B SLVERR                        poison
+retries above RETRY_LIMIT                 failed, not committed                         B or R SLVERR                   retry limit
+no answer to a request within the timeout failed, record waits for the late response    B or R SLVERR                   timeout
+no ``COMP`` within the timeout            committed, record waits for the late ``COMP`` B SLVERR                        timeout
+========================================= ============================================= =============================== ===========
 
 A burst is rejected when it is FIXED or of the reserved type, or when it is a
 WRAP burst whose length is not 2, 4, 8 or 16 beats or whose start address is
 not aligned to the beat size. A rejected write consumes all its W beats.
+
+A poisoned ``GRANT_DATA`` pushes its entry when it arrives, even if a snoop
+then cancels the grant, but BRESP is SLVERR only when the line's ``COMMIT``
+carries the poison.
 
 8.2 Timeouts
 ------------
@@ -879,20 +891,29 @@ not aligned to the beat size. A rejected write consumes all its W beats.
 The TIMEOUT register sets a prescaler that gives one tick every TIMEOUT plus
 one cycles, and zero disables timeouts. A request waiting for its answer, a
 commit waiting for ``COMP`` and a read waiting for its data each count ticks
-in a 2-bit age. Such a wait times out on the fourth tick, so between three and
-four tick periods after it started. A retried request keeps ageing while it
-waits for its credit grant. When it times out, its record or read tracker is
-kept until the reissue arrives, spends the reissue on a credited request and
-discards the answer (a ``GRANT`` is returned with ``CANCEL``), so a credit
-grant is never lost.
+in a 2-bit age. A wait starts when its request enters the output stage of its
+lane, where it may still wait for a link credit, and a commit's wait starts
+when its line retires. Such a wait times out on the fourth tick, so between
+three and four tick periods after it started. The wait of a retried request
+starts again at its ``RETRY`` and runs while it waits for its credit grant.
 
 A timed-out write record drops its links to its tracker and B slot and
-becomes an orphan. A late ``GRANT`` is returned with ``CANCEL``, late data is
-dropped, and a late ``RETRY``, ``ERROR`` or ``COMP`` ends the orphan. A late
-message never changes a tracker, B slot or response that has been reused. A
-timed-out read tracker stays allocated, outside its ID list, until its late
-response arrives. A commit that times out waiting for ``COMP`` has already
-been sent, so its line counts as committed.
+becomes an orphan. A timed-out read tracker stays allocated, outside its ID
+list. A late ``GRANT`` is returned with ``CANCEL`` and late data is dropped.
+The late answer ends the orphan or frees the read tracker, unless it is a
+``RETRY`` within RETRY_LIMIT.
+
+Such a late ``RETRY`` leaves the orphan or read tracker waiting for a credit
+grant like any retried request, and a request that times out while it waits
+for its credit grant keeps waiting for it. In both cases the reissue is spent
+on a credited request and its answer is discarded (a ``GRANT`` is returned
+with ``CANCEL`` and ``READ_DATA`` is dropped), so a credit grant is never
+lost.
+
+A late response pushes no log entry and sets no ERR_STATUS bit. A late message
+never changes a tracker, B slot or response that has been reused. A commit
+that times out waiting for ``COMP`` has already been sent, so its line stays
+committed and opens no window, while its B is SLVERR as for any timeout.
 
 8.3 Containment
 ---------------
@@ -1080,9 +1101,9 @@ credits have returned (section 3.2).
 =============
 
 The registers sit on APB4 at the offsets below. Every access completes with
-PREADY high in its access phase. An access to an unmapped offset returns
-PSLVERR, reads zero and writes nothing. Bits not listed read zero and ignore
-writes.
+PREADY high in the second cycle of its access phase. An access to an unmapped
+offset returns PSLVERR, reads zero and writes nothing. Bits not listed read
+zero and ignore writes.
 
 ====== =============== ====== ===========================================================================
 Offset Register        Access Reset value
@@ -1139,14 +1160,17 @@ ERR_LOG_INFO    24:16   TAG              fabric tag of the failing request
 ERR_LOG_INFO    31      VALID            the log holds an entry, fields valid
 ERR_LOG_ADDR_LO 31:0    ADDR             byte address of the line, bits 31:0 (bits 5:0 zero)
 ERR_LOG_ADDR_HI 15:0    ADDR             byte address of the line, bits 47:32
-ERR_LOG_POP     any     POP              a write removes the oldest entry, ignored when empty
+ERR_LOG_POP     any     POP              a write removes the oldest entry, whatever PSTRB, ignored when empty
 CONTAIN_FIRST   15:0    FIRST            first strict sequence number of the latest window
 CONTAIN_LAST    15:0    LAST             C of the latest clear that closed a window
 SCRATCH         31:0    DATA             free for software
 =============== ======= ================ ======================================================================
 
-The ERR_LOG_INFO and ERR_LOG_ADDR registers show the oldest entry. ``irq_o``
-is high while any ERR_STATUS bit and its IRQ_ENABLE bit are both set.
+The retry count that RETRY_LIMIT bounds starts again with every request that
+is not a credited reissue, so a re-request after ``CANCELLED`` starts a new
+count. The ERR_LOG_INFO and ERR_LOG_ADDR registers show the oldest entry.
+``irq_o`` is high while any ERR_STATUS bit and its IRQ_ENABLE bit are both
+set.
 
 An error that sets an ERR_STATUS bit in the cycle of a write that clears the
 same bit leaves the bit set. An ERR_LOG_POP write in the cycle that a new
@@ -1190,7 +1214,10 @@ the AR queue of a bridge in acceptance order, and each read has its own
 tracker tag. As in the bridge, each read carries a 1-bit read epoch, and the
 gate keeps the first numbers of two windows, one for each epoch. It judges a
 read by the rule of section 8.3 and holds AR acceptance as section 8.3
-requires.
+requires. Unlike the bridge, the model gives up the reissue of a line or read
+that has failed or timed out, whether its ``RETRY`` comes before or after
+that, so the credit grant goes to another retried request or back as
+``CRD_RETURN``.
 
 The model checks the properties below in every reachable state. It also
 checks that no state other than the drained state is without a next step, and
@@ -1291,8 +1318,8 @@ deadlock, drained state reachable   checked       checked       checked       ch
 Writing the message model needed the decisions below. They are part of this
 specification.
 
-* A failed line whose credited reissue has not been sent returns that credit
-  grant as ``CRD_RETURN``.
+* A retried line that fails or times out keeps its record and spends its
+  reissue as sections 8.2 and 8.3 give.
 * A strict line that lies in a containment window opens no window, even when
   it also gets ``ERROR``, passes the retry limit or times out. Its data was
   given up with that window, so strict lines accepted after the window's clear

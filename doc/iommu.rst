@@ -1110,6 +1110,8 @@ clock                                                                           
 The hit latency counts from the edge of the upstream handshake (edge 0) to the
 downstream valid being high after edge 4 at the latest, and from the
 downstream B or R handshake to the upstream valid being high within 2 cycles.
+The AR figure applies to an AR with no older strict AW in the AW queue, and an
+AW accepted at the same edge counts as older (section 6.2).
 
 14. Invalidation Model
 ======================
