@@ -82,12 +82,40 @@ control           ``cfg_o``, with the quiesce request passed through from its to
 2.2 Hold budgets
 ----------------
 
-The hold budget of every port is 130 ps (5% of the cycle) after the clock.
+Every port has the same hold budget, and the ports of the top are included.
+Every delay is measured from the edge at the clock port of the unit, the
+buffers unit included. The figures are listed below and apply at both
+corners.
 
-The buffers unit contains register-file macros and little else. Its own clock
-tree reaches the macros late, while the flops that face it in the other units
-hang off one balanced tree. The port budgets of the buffers unit are therefore
-taken from the clock at a macro rather than from the clock port.
+====================================== ======= ====================================
+Figure                                 Value   Constraint
+====================================== ======= ====================================
+Earliest input change after the edge   100 ps  ``set_input_delay -min 100``
+Minimum output delay                   -100 ps ``set_output_delay -min -100``
+Hold clock uncertainty                 20 ps   ``set_clock_uncertainty -hold 20``
+====================================== ======= ====================================
+
+With the uncertainty, a driver must hold each output until 120 ps after the
+edge at its own clock port, and a receiver meets hold for data that changes
+100 ps after the edge at its own. The uncertainty is charged on both sides
+of a net, so the assembled block must bring the clock to the clock ports of
+two units that share a net within 40 ps of each other. The uncertainty also
+applies to every hold check inside a unit.
+
+The arrival is set just below the earliest change of a flop output at the BC
+corner. There the clock tree of a unit reaches its flops about 80 to 100 ps
+after the clock port (clock-tree synthesis of the merge and control units in
+``make pnr``), and a flop adds 34 to 45 ps from clock to output, so a flop
+output meets the 120 ps with little or no buffering. At the WC corner the
+same trees take about 150 to 180 ps, so receivers are given hold buffers
+mainly for that corner, where the budget is pessimistic. The register-file
+macro has a 50 ps hold time, so every macro input bit of the buffers unit
+needs hold buffers. This takes more buffers than the flow's hold repair
+allows by default (one for every five instances), so the layout lifts that
+limit to one buffer per instance (``syn/pnr/hold_repair.tcl``).
+
+The constraints of the full-size top (``syn/constraints.sdc``) give its ports
+the same hold budget.
 
 3. Synthesis at Layout Sizes
 ============================
@@ -116,14 +144,19 @@ buffers   ``agl_line_buffer``  1,309 with 19 macros  1,929        1,217         
 4. Layout Results
 =================
 
-``make pnr`` passes for the front end, ordering, fabric, merge, control and
-snoop units. It has not passed for the whole block, because the read and
-buffers units have not finished detailed routing in any attempt.
+Every layout listed in this section was made under an earlier hold budget,
+which credited each input with a change 130 ps after the edge and let each
+output change 130 ps before it, with no hold uncertainty. That budget checked
+hold on neither side of a net between units. Under it, ``make pnr`` passed
+for the front end, ordering, fabric, merge, control and snoop units, and the
+read and buffers units did not finish detailed routing in any attempt. No
+unit has yet been laid out under the budgets of section 2.2, so ``make pnr``
+has not passed for any unit under the present constraints.
 
-4.1 Units that pass
--------------------
+4.1 Units that passed
+---------------------
 
-Every figure of the units that pass comes from ``make pnr``, its report check
+Every figure of the units that passed comes from ``make pnr``, its report check
 and the flow's logs. The placed cell count includes tap cells and the final
 count does not. Slack is the worst over all endpoints, in ps, and memory is
 the peak of one flow step. The attempt count takes in every run of the unit
@@ -142,9 +175,9 @@ snoop     3        81.4 x 81.4  19,886       19,778      0        0   +29.6    +
 ========= ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
 
 The ordering, merge and control units failed setup on their input-to-output
-paths under half-cycle budgets, and pass with the budgets of section 2. The
-front end passed on its third attempt, the first under these budgets to reach
-the end of detailed routing.
+paths under half-cycle budgets, and passed with the setup budgets of
+section 2.1. The front end passed on its third attempt, the first under these
+budgets to reach the end of detailed routing.
 
 The snoop unit passed on its third attempt. Its second attempt routed
 every net and met setup and hold at both corners (WC setup +30.8 ps, WC
@@ -164,8 +197,8 @@ the second, whose RTL adds the pending age tree, and +1.5 ps in the third.
 After detailed routing it had +30.8 ps in the second attempt and +29.6 ps in
 the third.
 
-4.2 Units that do not pass
---------------------------
+4.2 Units that did not pass
+---------------------------
 
 The other two units are listed below. Each ran on two threads. Setup slack
 is at the WC corner after global routing, the violation count is the router's
@@ -184,13 +217,13 @@ was paused for an hour to keep the machine's memory for the other units.
 
 The buffers unit needed four runs to get past global routing. The first, on an
 earlier revision, ended in clock-tree synthesis, where hold repair at the
-macro data pins reached the buffer limit of the flow. With its port delays
-measured from the clock at a macro (section 2.2), 125 to 290 hold buffers are
-enough. Its global route then overflowed beside the macros at 40% utilization
-(104 gcell overflows) and at 30% (178). With 30% and 4 um channels around the
-macros it completes. Its fourth run was still in detailed routing when that
-work ended, and the fifth was stopped by the kernel while four other units
-routed beside it.
+macro data pins reached the buffer limit of the flow. Its port delays were
+then measured from the clock at a macro, with which 125 to 290 hold buffers
+were enough. Its global route then overflowed beside the macros at 40%
+utilization (104 gcell overflows) and at 30% (178). With 30% and 4 um
+channels around the macros it completes. Its fourth run was still in
+detailed routing when that work ended, and the fifth was stopped by the
+kernel while four other units routed beside it.
 
 4.3 Revisions
 -------------

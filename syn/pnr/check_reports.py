@@ -83,8 +83,10 @@ def main():
         problems.append(f"{unrouted} unrouted nets")
     if drc or logged:
         problems.append(f"{max(drc, logged)} DRC violations")
-    for (corner, check), (wns, _, _) in timing.items():
-        if wns < 0:
+    # The report rounds slack to 0.1 ps, so a slack just below zero prints
+    # as -0.0 and only the failing endpoint count shows it
+    for (corner, check), (wns, _, failing) in timing.items():
+        if wns < 0 or failing or str(wns).startswith("-"):
             problems.append(f"negative {check} slack at {corner}")
     if problems:
         fail(f"{unit} fails: " + ", ".join(problems))

@@ -102,6 +102,15 @@ export TNS_END_PERCENT     = 100
 # every routing track along the edge.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
+# ============================================================================
+# Timing repair
+# ============================================================================
+
+# Every port has a hold budget measured from the clock port, and the buffers
+# unit needs several hold buffers on each of about 1,900 macro input bits.
+export PRE_CTS_TCL          = $(AGL_ROOT)/syn/pnr/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(AGL_ROOT)/syn/pnr/hold_repair.tcl
+
 # The snoop unit's clock pin landed one track from two line bus pins, and the
 # router could not clear the M5 spacing faults between them. Its clock pin is
 # fixed alone in a cleared stretch of the lower edge.

@@ -95,40 +95,45 @@ set net_points {
 # Ports of the top that a unit carries
 set top_ports {s_axi_* apb_* fab_* node_id_i quiesce_* irq_o}
 
-# Hold budgets are the shortest launch delay after clock-to-output
-set input_delay_min  [expr {0.05 * $clock_period}]
-set output_delay_min [expr {0.05 * $clock_period}]
+# ============================================================================
+# Hold budgets
+# ============================================================================
+# Every port, including the ports of the top, changes no earlier than
+# hold_arrival after the edge at the clock port. A receiver is credited with
+# that arrival, and a driver must guarantee it through a negative minimum
+# output delay. The hold uncertainty is charged on both sides of a net, so
+# the clock may reach the clock ports of two units up to 40 ps apart. The
+# arrival sits just below the earliest flop output at the BC corner, where a
+# unit's clock tree takes about 80 ps and clock-to-output at least 34 ps.
+
+set hold_arrival     100
+set hold_uncertainty 20
+
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clock]
 
 # ============================================================================
 # Port delays
 # ============================================================================
+# Every delay is measured from the clock port, the buffers unit included.
+# Its macros sit late on its own clock tree, so its inputs need hold buffers.
 
-# The buffers unit holds only register-file macros, which its own clock tree
-# reaches late. The flops that face its ports hang off the same balanced
-# tree, so its port delays are measured from the clock at a macro rather
-# than from the clock port.
-set reference {}
-if {$unit eq "agl_line_buffer"} {
-  set reference [list -reference_pin [lindex [get_pins */wclk] 0]]
-}
-
-proc set_point {ports point reference} {
+proc set_point {ports point} {
   set period [get_property [get_clocks core_clock] period]
   foreach port $ports {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay -max [expr {$point * $period}] -clock core_clock {*}$reference $port
+      set_input_delay -max [expr {$point * $period}] -clock core_clock $port
     } else {
-      set_output_delay -max [expr {(1.0 - $point) * $period}] -clock core_clock {*}$reference $port
+      set_output_delay -max [expr {(1.0 - $point) * $period}] -clock core_clock $port
     }
   }
 }
 
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 
-set_point $data_inputs $default_point $reference
-set_point [all_outputs] $default_point $reference
-set_point [get_ports -quiet $top_ports -filter "direction == input"] $top_input_point $reference
-set_point [get_ports -quiet $top_ports -filter "direction == output"] $top_output_point $reference
+set_point $data_inputs $default_point
+set_point [all_outputs] $default_point
+set_point [get_ports -quiet $top_ports -filter "direction == input"] $top_input_point
+set_point [get_ports -quiet $top_ports -filter "direction == output"] $top_output_point
 
 # A name in the table that the unit lacks is an error, never skipped
 foreach {owner names point} $net_points {
@@ -138,10 +143,10 @@ foreach {owner names point} $net_points {
       if {[llength $ports] == 0} {
         error "constraints: $unit has no port $name"
       }
-      set_point $ports $point $reference
+      set_point $ports $point
     }
   }
 }
 
-set_input_delay  -min $input_delay_min  -clock core_clock {*}$reference $data_inputs
-set_output_delay -min $output_delay_min -clock core_clock {*}$reference [all_outputs]
+set_input_delay  -min $hold_arrival           -clock core_clock $data_inputs
+set_output_delay -min [expr {-$hold_arrival}] -clock core_clock [all_outputs]
