@@ -39,34 +39,53 @@ rm -f "$report"
 "${flow[@]}" run RUN_SCRIPT="$root/syn/report.tcl" RUN_LOG_NAME_STEM=agl_report
 
 # Every unit, the top glue and the design total must have a summary row with
-# cells and a timed slack, and the report must have run to its end
+# cells and a timed slack, and the report must have run to its end. Negative
+# slack, a failing endpoint or an output not driven by a flop fails the run.
 if ! awk -v units="$units" '
   /^== summary/ { in_summary = 1; next }
   /^== end of report/ { finished = 1 }
-  /^gated outputs [0-9]+$/ { gated = 1 }
-  /^failing data endpoints [0-9]+$/ { failing = 1 }
+  /^gated outputs [0-9]+$/ { gated = 1; gated_count = $3 }
+  /^failing data endpoints [0-9]+$/ { failing = 1; failing_count = $4 }
   in_summary && $1 != "unit" && NF >= 7 { row[$1] = $0; cells[$1] = $2; ends[$1] = $6; slack[$1] = $7 }
   END {
     bad = !finished
+    if (!finished) {
+      print "synth: the report did not run to its end" > "/dev/stderr"
+    }
     if (!gated || !failing) {
       print "synth: no output driver check or failing endpoint count" > "/dev/stderr"
       bad = 1
     }
+    if (gated && gated_count + 0 != 0) {
+      print "synth: " gated_count " outputs not driven by a flop" > "/dev/stderr"
+      bad = 1
+    }
+    if (failing && failing_count + 0 != 0) {
+      print "synth: " failing_count " failing data endpoints" > "/dev/stderr"
+      bad = 1
+    }
+
     n = split(units " design", need, " ")
     for (i = 1; i <= n; i++) {
       u = need[i]
       if (!(u in row) || cells[u] + 0 == 0 || ends[u] + 0 == 0 || slack[u] !~ /^-?[0-9]+\.[0-9]$/) {
         print "synth: no complete summary row for " u > "/dev/stderr"
         bad = 1
+      } else if (slack[u] ~ /^-/) {
+        print "synth: negative setup slack " slack[u] " ps in " u > "/dev/stderr"
+        bad = 1
       }
     }
     if (!("top" in row) || (ends["top"] + 0 > 0 && slack["top"] !~ /^-?[0-9]+\.[0-9]$/)) {
       print "synth: no complete summary row for top" > "/dev/stderr"
       bad = 1
+    } else if (ends["top"] + 0 > 0 && slack["top"] ~ /^-/) {
+      print "synth: negative setup slack " slack["top"] " ps in top" > "/dev/stderr"
+      bad = 1
     }
     exit bad
   }' "$report"; then
-  echo "synth: timing report incomplete, see $report" >&2
+  echo "synth: timing check failed, see $report" >&2
   exit 1
 fi
 
