@@ -55,6 +55,7 @@ module agl_rd_track
 );
 
   localparam int unsigned TIMER_WIDTH = 2;
+  localparam int unsigned COUNT_WIDTH = $clog2(RD_TRACKERS + 1);
 
   typedef logic [IDX_WIDTH-1:0] idx_t;
   typedef logic [TIMER_WIDTH-1:0] timer_t;
@@ -146,33 +147,64 @@ module agl_rd_track
   // ==========================================================================
   // Request pick
   // ==========================================================================
+  // Credited reissues leave in the order the fabric engine bound their
+  // credit grants, ahead of fresh reads, because each holds a home resource
+  // reserved for it. Fresh reads are picked round robin.
 
-  trk_vec_t send_grant;
-  idx_t     send_idx;
-  logic     send_valid;
-  logic     send_take;
-  logic     stage_valid_q;
-  idx_t     stage_idx_q;
-  logic     stage_move;
-  logic     out_free;
-  logic     rreq_valid_q;
-  rreq_t    rreq_q;
+  trk_vec_t                   fresh_grant;
+  idx_t                       fresh_idx;
+  logic                       fresh_valid;
+  logic                       credit_empty;
+  logic                       credit_full;
+  logic                       credit_pop;
+  idx_t                       credit_idx;
+  logic     [COUNT_WIDTH-1:0] credit_count;
+  trk_vec_t                   send_grant;
+  idx_t                       send_idx;
+  logic                       send_valid;
+  logic                       send_take;
+  logic                       stage_valid_q;
+  idx_t                       stage_idx_q;
+  logic                       stage_move;
+  logic                       out_free;
+  logic                       rreq_valid_q;
+  rreq_t                      rreq_q;
 
   assign out_free   = !rreq_valid_q || rreq_ready_i;
   assign stage_move = stage_valid_q && out_free;
   assign send_take  = send_valid && (!stage_valid_q || stage_move);
+  assign credit_pop = send_take && !credit_empty;
+
+  agl_fifo #(
+      .WIDTH(IDX_WIDTH),
+      .DEPTH(RD_TRACKERS)
+  ) u_credit_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (reissue_hit),
+      .data_i (reissue_idx),
+      .full_o (credit_full),
+      .pop_i  (credit_pop),
+      .data_o (credit_idx),
+      .empty_o(credit_empty),
+      .count_o(credit_count)
+  );
 
   agl_rr_arb #(
       .N(RD_TRACKERS)
   ) u_send_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (pending_q),
-      .advance_i  (send_take),
-      .gnt_o      (send_grant),
-      .gnt_idx_o  (send_idx),
-      .gnt_valid_o(send_valid)
+      .req_i      (pending_q & ~credited_q),
+      .advance_i  (send_take && credit_empty),
+      .gnt_o      (fresh_grant),
+      .gnt_idx_o  (fresh_idx),
+      .gnt_valid_o(fresh_valid)
   );
+
+  assign send_valid = fresh_valid || !credit_empty;
+  assign send_idx   = credit_empty ? fresh_idx : credit_idx;
+  assign send_grant = credit_empty ? fresh_grant : (trk_vec_t'(1) << credit_idx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -457,7 +489,7 @@ module agl_rd_track
 
   logic unused_free;
 
-  assign unused_free = free_empty ^ free_full;
+  assign unused_free = free_empty ^ free_full ^ credit_full;
 
 `ifndef SYNTHESIS
   `AGL_ASSERT(a_alloc_once, alloc_i |-> !alloc_q[free_idx])
@@ -474,10 +506,38 @@ module agl_rd_track
   `AGL_ASSERT(a_tag_in_range,
               data_hit |-> (RD_TRK_WIDTH'(data_idx) == dati_i.tag[RD_TRK_WIDTH-1:0]))
   `AGL_ASSERT_HANDSHAKE(a_rreq, rreq_valid_o, rreq_ready_i, rreq_o)
+  `AGL_ASSERT(a_credited_all_queued, $countones(pending_q & credited_q) == int'(credit_count))
+  `AGL_ASSERT(a_credited_head, !credit_empty |-> pending_q[credit_idx] && credited_q[credit_idx])
   `AGL_COVER(c_timeout, |expire_vec)
   `AGL_COVER(c_late_data, data_hit && dead_q[data_idx])
   `AGL_COVER(c_reissue, reissue_hit)
   `AGL_COVER(c_error_burst, report_valid && (err_pending_q != report_grant))
+  `AGL_COVER(c_credited_ahead_of_fresh, credit_pop && fresh_valid)
+
+  // Credited reads leave REQ.R in the order their reissues were bound
+  int unsigned bind_count_q;
+  int unsigned leave_count_q;
+  int unsigned bind_order_q  [RD_TRACKERS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bind_count_q  <= 0;
+      leave_count_q <= 0;
+    end else begin
+      bind_count_q  <= bind_count_q + 32'(reissue_hit);
+      leave_count_q <= leave_count_q + 32'(rreq_valid_o && rreq_ready_i && rreq_o.credited);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reissue_hit) begin
+      bind_order_q[reissue_idx] <= bind_count_q;
+    end
+  end
+
+  `AGL_ASSERT(
+      a_credited_bind_order,
+      (rreq_valid_o && rreq_ready_i && rreq_o.credited) |-> (bind_order_q[rreq_o.trk[IDX_WIDTH-1:0]] == leave_count_q))
 `endif
 
 endmodule

@@ -705,6 +705,8 @@ module agl_snoop_hazard
       .retire_trk_i    (retire_q.trk),
       .grant_hold_i    (effect_requeue_q),
       .grant_hold_rec_i(effect_rec_q),
+      .reissue_i       (reissue_event),
+      .reissue_rec_i   (reissue_rec),
       .request_sent_o  (request_sent),
       .request_pick_o  (request_pick),
       .cancel_sent_o   (cancel_sent),

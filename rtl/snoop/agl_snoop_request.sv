@@ -9,7 +9,8 @@ module agl_snoop_request
   import agl_snoop_pkg::*;
 #(
     parameter  int unsigned LINE_RECORDS = 256,
-    localparam int unsigned REC_BITS     = $clog2(LINE_RECORDS)
+    localparam int unsigned REC_BITS     = $clog2(LINE_RECORDS),
+    localparam int unsigned COUNT_BITS   = $clog2(LINE_RECORDS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,6 +35,10 @@ module agl_snoop_request
     input wr_trk_t                 retire_trk_i,
     input logic                    grant_hold_i,
     input logic [    REC_BITS-1:0] grant_hold_rec_i,
+
+    // Credited reissues in bind order
+    input logic                reissue_i,
+    input logic [REC_BITS-1:0] reissue_rec_i,
 
     // Request queue
     output logic       [LINE_RECORDS-1:0] request_sent_o,
@@ -63,6 +68,7 @@ module agl_snoop_request
 
   typedef logic [REC_BITS-1:0] rec_sel_t;
   typedef logic [LINE_RECORDS-1:0] rec_vec_t;
+  typedef logic [COUNT_BITS-1:0] count_t;
 
   function automatic rec_vec_t rec_onehot(logic valid, rec_sel_t idx);
     rec_vec_t vec;
@@ -73,11 +79,18 @@ module agl_snoop_request
 
   rec_vec_t                   wreq_req;
   logic                       cand_valid_q;
+  logic                       cand_credited_q;
   rec_vec_t                   cand_vec_q;
   rec_sel_t                   cand_idx_q;
+  logic                       cand_live;
   logic                       cand_ok;
   logic                       cand_take;
   logic                       cand_next;
+  logic                       credit_empty;
+  logic                       credit_full;
+  logic                       credit_pop;
+  rec_sel_t                   credit_rec;
+  count_t                     credit_count;
   rec_vec_t                   wreq_gnt;
   rec_sel_t                   wreq_idx;
   logic                       wreq_pick;
@@ -111,19 +124,45 @@ module agl_snoop_request
   // ==========================================================================
   // Request queue
   // ==========================================================================
-  // Pending requests are picked round robin one cycle ahead into a candidate
-  // register. The candidate loads the output register only if its record
-  // still waits and is not held back in that cycle, so the record table sees
-  // the send from a register. A record that retires or meets a snoop
-  // decision is held back. The hold is checked only on the candidate, which
-  // keeps it off the round-robin pick, and a held candidate is replaced.
+  // Pending requests are picked one cycle ahead into a candidate register.
+  // The candidate loads the output register only if its record still waits
+  // and is not held back in that cycle, so the record table sees the send
+  // from a register. A record that retires or meets a snoop decision is
+  // held back. The hold is checked only on the candidate, which keeps it off
+  // the pick.
+  //
+  // Credited reissues leave in the order the fabric engine bound their
+  // credit grants, because each holds a home resource reserved for it. They
+  // wait in a FIFO of record indices and take the candidate ahead of any
+  // fresh request. A held credited candidate stays in place until it is
+  // sent, while a held fresh candidate is replaced by the next round-robin
+  // pick.
 
-  assign cand_ok   = cand_valid_q && |(cand_vec_q & pend_i & ~request_hold_i);
-  assign wreq_load = !wreq_valid_q || wreq_ready_i;
-  assign wreq_fire = wreq_valid_q && wreq_ready_i;
-  assign cand_take = cand_ok && wreq_load;
-  assign cand_next = !cand_ok || wreq_load;
-  assign wreq_req  = pend_i & ~(cand_vec_q &{LINE_RECORDS{cand_valid_q}});
+  agl_fifo #(
+      .WIDTH(REC_BITS),
+      .DEPTH(LINE_RECORDS)
+  ) u_credit_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (reissue_i),
+      .data_i (reissue_rec_i),
+      .full_o (credit_full),
+      .pop_i  (credit_pop),
+      .data_o (credit_rec),
+      .empty_o(credit_empty),
+      .count_o(credit_count)
+  );
+
+  assign cand_live  = cand_valid_q && |(cand_vec_q & pend_i);
+  assign cand_ok    = cand_live && !(|(cand_vec_q & request_hold_i));
+  assign wreq_load  = !wreq_valid_q || wreq_ready_i;
+  assign wreq_fire  = wreq_valid_q && wreq_ready_i;
+  assign cand_take  = cand_ok && wreq_load;
+  assign cand_next  = cand_credited_q ? cand_take : (!cand_ok || wreq_load);
+  assign credit_pop = cand_next && !credit_empty;
+
+  // Fresh requests only, round robin
+  assign wreq_req = pend_i & ~credited_i & ~(cand_vec_q & {LINE_RECORDS{cand_valid_q}});
 
   agl_rr_arb #(
       .N(LINE_RECORDS)
@@ -131,7 +170,7 @@ module agl_snoop_request
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (wreq_req),
-      .advance_i  (cand_next),
+      .advance_i  (cand_next && credit_empty),
       .gnt_o      (wreq_gnt),
       .gnt_idx_o  (wreq_idx),
       .gnt_valid_o(wreq_pick)
@@ -139,17 +178,19 @@ module agl_snoop_request
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_valid_q <= 1'b0;
-      cand_vec_q   <= '0;
+      cand_valid_q    <= 1'b0;
+      cand_credited_q <= 1'b0;
+      cand_vec_q      <= '0;
     end else if (cand_next) begin
-      cand_valid_q <= wreq_pick;
-      cand_vec_q   <= wreq_gnt;
+      cand_valid_q    <= wreq_pick || !credit_empty;
+      cand_credited_q <= !credit_empty;
+      cand_vec_q      <= credit_empty ? wreq_gnt : rec_onehot(1'b1, credit_rec);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (cand_next) begin
-      cand_idx_q <= wreq_idx;
+      cand_idx_q <= credit_empty ? wreq_idx : credit_rec;
     end
   end
 
@@ -328,7 +369,7 @@ module agl_snoop_request
   assign grant_o = send_grant;
 
   logic unused_signals;
-  assign unused_signals = ^{backlog_gnt};
+  assign unused_signals = ^{backlog_gnt, credit_full};
 
   // ==========================================================================
   // Assertions
@@ -337,6 +378,13 @@ module agl_snoop_request
   `AGL_ASSERT_HANDSHAKE(a_wreq, wreq_valid_o, wreq_ready_i, wreq_o)
   `AGL_ASSERT(a_request_sent, request_sent_o == (cand_vec_q & {LINE_RECORDS{cand_take}}))
   `AGL_ASSERT(a_candidate_onehot, $onehot0(cand_vec_q))
+
+  // Credited queue
+  `AGL_ASSERT(a_reissue_once, reissue_i |-> !credited_i[reissue_rec_i] && !pend_i[reissue_rec_i])
+  `AGL_ASSERT(a_credited_waits, (cand_valid_q && cand_credited_q) |-> cand_live && pick_credited)
+  `AGL_ASSERT(a_fresh_uncredited, (cand_valid_q && !cand_credited_q && cand_live) |-> !pick_credited)
+  `AGL_ASSERT(a_credited_all_queued,
+              $countones(pend_i & credited_i) == int'(credit_count) + int'(cand_valid_q && cand_credited_q))
 
   // Merge done follows GRANT_DATA by two cycles, so its grant is never late
   `AGL_ASSERT(
@@ -349,5 +397,35 @@ module agl_snoop_request
   `AGL_ASSERT(a_snoop_grant_waiting, snoop_grant_i |-> (snoop_valid_i && gpend_i[snoop_rec_i]))
   `AGL_ASSERT(a_snoop_grant_once,
               snoop_grant_i |-> !(send_valid && (send_rec == snoop_rec_i)) && !snoop_gdata_o)
+
+  // Credited requests leave REQ.W in the order their reissues were bound
+`ifndef SYNTHESIS
+`ifndef AGL_NO_ASSERT
+  int unsigned bind_count_q;
+  int unsigned leave_count_q;
+  int unsigned bind_order_q  [LINE_RECORDS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bind_count_q  <= 0;
+      leave_count_q <= 0;
+    end else begin
+      bind_count_q  <= bind_count_q + 32'(reissue_i);
+      leave_count_q <= leave_count_q + 32'(wreq_fire && wreq_q.credited);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reissue_i) begin
+      bind_order_q[reissue_rec_i] <= bind_count_q;
+    end
+  end
+
+  `AGL_ASSERT(a_credited_bind_order,
+              (wreq_fire && wreq_q.credited) |-> (bind_order_q[rec_sel_t'(wreq_q.rec)] == leave_count_q))
+  `AGL_COVER(c_credited_behind_credited, cand_take && cand_credited_q && !credit_empty)
+  `AGL_COVER(c_credited_held, cand_valid_q && cand_credited_q && cand_live && !cand_ok)
+`endif
+`endif
 
 endmodule
