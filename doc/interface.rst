@@ -452,11 +452,24 @@ peer.
    in the order they leave on DAT.O. The home sinks DAT.O and RSP.S without
    waiting for any other message.
 6. ``RETRY`` drops the request. A later ``CRD_GRANT`` entitles the bridge to
-   one reissue, marked as credited. The bridge reissues its oldest retried
-   request by AXI acceptance order, reads and writes together. A
-   ``CRD_GRANT`` that finds nothing to reissue goes back as ``CRD_RETURN``.
-   Acceptance order is compared as the age of section 3.7, which the age
-   hold keeps exact.
+   one reissue, marked as credited. The bridge takes up credit grants one at
+   a time in arrival order. A ``CRD_GRANT`` sampled at edge E is taken up at
+   edge E+2 at the earliest, and at least L+1 edges after the previous
+   take-up or after a retried request last left the retried set, where L is
+   ceil(ceil(log2(LINE_RECORDS + RD_TRACKERS)) / 2), which is 5 at the
+   default sizes. The take-up at edge T reissues the oldest request by AXI
+   acceptance order, reads and writes together, whose ``RETRY`` was sampled
+   at edge T-2 or earlier. It waits until that request's ``RETRY`` was
+   sampled at edge T-L-2 or earlier, so a newly retried older request delays
+   the take-up by at most L edges. A ``CRD_GRANT`` that finds nothing to
+   reissue goes back as ``CRD_RETURN``. Acceptance order is compared as the
+   age of section 3.7, which the age hold keeps exact.
+
+   The reissues taken up for one lane leave on it in take-up order. A reissue
+   taken up at edge T is valid on its lane from edge T+4 at the earliest, and
+   at most four requests that are not credited reissues become valid on the
+   lane between its take-up and its departure. Otherwise it waits only for
+   earlier credited reissues, ``CRD_RETURN`` on REQ.W, or a link credit.
 7. ``READ`` returns the line as it is at the home, after snooping any owner,
    this bridge included. The bridge keeps no copy, so a read never makes it an
    owner.
