@@ -178,8 +178,40 @@ CASES += [("tb_faults", "test_fault_mix_dense", build_name, seed) for build_name
           (("small", 71), ("small", 72), ("small_no_relaxed", 73), ("small_no_relaxed", 74),
            ("small_no_relaxed", 1019), ("small", 1029), ("small_no_relaxed", 1007))]
 
+# Snoop answer bound from SNP arrival, and credited reissue order after retry
+CASES += [("tb_snoop_bound", "test_snoop_bound_full_fifo", build_name, 94)
+          for build_name in ("small", "small_no_merge")]
+CASES += [("tb_snoop_bound", "test_snoop_bound_random", build_name, seed)
+          for build_name, seed in (("small", 95), ("small_no_merge", 96))]
+CASES += [("tb_reissue_order", name, "small", 91) for name in
+          ("test_reissue_order_writes", "test_reissue_order_reads", "test_reissue_order_equal_ages")]
+CASES += [("tb_reissue_order", "test_reissue_order_random", build_name, seed)
+          for build_name, seed in (("small", 92), ("small_no_merge", 93))]
+
+# Timeout window of every wait: many waits expiring on one tick, a head under a COMP stream,
+# and answers around both ends of the window
+CASES += [("tb_timeouts", "test_timeouts_expire_together", build_name, 91) for build_name in ("default", "small")]
+CASES += [("tb_timeouts", "test_timeout_under_comp_stream", "small", 92)]
+CASES += [("tb_timeouts", "test_timeouts_random_edges", "small", seed) for seed in (93, 94)]
+
 # Failing cases that the project has accepted for now, each with its reason
-KNOWN_ISSUES = {}
+SNOOP_BOUND_ISSUE = ("a snoop that waits in the snoop FIFO while snoops ahead of it wait for forced "
+                     "commits is answered more than 16 cycles after it arrives")
+TIMEOUT_LATE = ("when many waits expire on one tick, some time out after the window of the Interface "
+                "Specification, section 8.2, so a late GRANT commits and a late COMP gives BRESP OKAY")
+TIMEOUT_STALLED = ("a wait is not timed out while a COMP arrives in every cycle (Interface Specification, "
+                   "section 8.2), so its late GRANT commits")
+KNOWN_ISSUES = {
+    "test_snoop_bound_full_fifo-small-94": SNOOP_BOUND_ISSUE,
+    "test_snoop_bound_full_fifo-small_no_merge-94": SNOOP_BOUND_ISSUE,
+    "test_snoop_bound_random-small-95": SNOOP_BOUND_ISSUE,
+    "test_snoop_bound_random-small_no_merge-96": SNOOP_BOUND_ISSUE,
+    "test_timeouts_expire_together-default-91": TIMEOUT_LATE,
+    "test_timeouts_expire_together-small-91": TIMEOUT_LATE,
+    "test_timeout_under_comp_stream-small-92": TIMEOUT_STALLED,
+    "test_timeouts_random_edges-small-93": f"{TIMEOUT_LATE}, and {TIMEOUT_STALLED}",
+    "test_timeouts_random_edges-small-94": f"{TIMEOUT_LATE}, and {TIMEOUT_STALLED}",
+}
 
 
 def file_list(path):
