@@ -1640,7 +1640,7 @@ test_age_hold_unanswered_write         a strict write is left unanswered while 4
 test_age_hold_chained_write            two relaxed writes to one line with the first ``COMP`` withheld, 40,000 relaxed AWs and a read of      AW of age 32,768 held until the second line's ``COMP`` and accepted within 12 cycles of it, the second line reissued before the read
                                        age about 32,700 left unanswered, the read retried, the ``COMP`` sent and the second line retried
 test_fixed_write_then_read             FIXED write then a read                                                                                B SLVERR, the read completes
-test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change nothing
+test_late_response_after_timeout       the home answers after the timeout while new traffic reuses slots                                      late messages change no reused tracker, B slot or response
 test_reset_skew_credits                the peer leaves reset cycles before or after the bridge                                                every lane gets its full credits
 test_head_retry_with_younger_grants    retry the head while younger writes hold grants                                                        order kept, head commits after its credit grant
 test_wrap_aliases_partial_write        WRAP burst returning to a line with a partial write in flight                                          chain order, merged bytes correct
@@ -1652,6 +1652,19 @@ test_partial_takes_failed_record       a failed relaxed line retires as its reco
 test_quiesce_request_meets_valid       quiesce by pin or CTRL.QUIESCE 0 to 3 edges after AWVALID and ARVALID rise                             no AW or AR after edge R, acknowledge after the drain, AW and AR again at D+1
 test_quiesce_ack_waits_for_inputs      an AW and an AR accepted as the request arrives, W beats and RREADY held back                          acknowledge only after the beats are taken and every line has drained
 test_aw_ready_with_w_held              eight 4-beat AWs back to back with WVALID low, then the W beats of one burst at a time                 three AWs accepted, each later AW at the edge that section 4.1 gives
+test_snoop_bound_full_fifo             16 credits on DAT.O and RSP.S, every SNP credit kept in use, the head's grant held while 24 younger    every ``SNP_RSP`` within 16 cycles of its ``SNP_INV`` (section 6)
+                                       strict lines are granted and snooped, the head granted 1 to 12 cycles after a snoop of the next line
+test_snoop_bound_random                as above, with random line counts, hold times, grant delays, snoop orders and strobes                  as above
+test_reissue_order_writes              three relaxed writes of rising age retried youngest first, 16-line bursts on REQ.W, ``CRD_GRANT``      each credited request and ``CRD_RETURN`` against the oldest request retried 16 cycles
+                                       messages 0, 3 and 8 cycles apart                                                                       before its ``CRD_GRANT`` (section 3.5, rule 6)
+test_reissue_order_reads               the same with three reads and ``READ`` messages streaming on REQ.R                                     as above
+test_reissue_order_equal_ages          a write and a read of the same age retried, one credit grant at a time                                 the write is reissued first
+test_reissue_order_random              40 rounds of retried writes and reads, bursts on both lanes and a burst of credit grants               as test_reissue_order_writes
+test_timeouts_expire_together          TIMEOUT 199 and 19, grant and ``COMMIT`` waits started in the same cycles, answers around the          every wait against the window of section 8.2: a late ``GRANT`` gets ``CANCEL``, SLVERR,
+                                       window, ``COMP`` held past it                                                                          log entries and ``irq_o``
+test_timeout_under_comp_stream         TIMEOUT 99, the head's ``GRANT`` held 3,000 cycles while relaxed 4 KiB writes on four IDs bring a      the head times out in the window, its late ``GRANT`` gets ``CANCEL``, BRESP SLVERR
+                                       ``COMP`` in every cycle
+test_timeouts_random_edges             TIMEOUT 15 to 199, reads, strict chains, relaxed and retried writes answered within 6 cycles of a tick as test_timeouts_expire_together
 ====================================== ====================================================================================================== ========================================================================================
 
 The four tests of the age hold check AW acceptance in every cycle against a
