@@ -26,6 +26,7 @@ INPUTS = {
 
 PIPE = 2
 TRACKERS = 8
+UNIT_SNOOP_BOUND = 13
 
 
 class Tracker:
@@ -72,6 +73,7 @@ class SnoopBench(CycleBench):
         self.merge_en = True
         self.wreq_ready = lambda cycle: True
         self.snoop_queue = deque()
+        self.relaxed = False
         self.stag = 0
         self.retries = {}
         self.late = []
@@ -224,7 +226,7 @@ class SnoopBench(CycleBench):
             expect(not (query_grant and entry.granted), f"cycle {now}: query grant for tracker {trk}, "
                    f"which holds its grant already")
             granted = entry.granted or self.grant_in_cycle(trk) or query_grant
-            eligible = (granted and not entry.merging and not busy and entry is head
+            eligible = (granted and not entry.merging and not busy and (entry is head or self.relaxed)
                         and not entry.failed)
             dut.snp_query_eligible_i.value = int(eligible)
             dut.snp_query_busy_i.value = int(busy)
@@ -296,7 +298,10 @@ class SnoopBench(CycleBench):
             self.deliver(now, rspa)
         if dati is not None:
             self.deliver(now, dati)
-        if comp is not None:
+        if comp is not None and comp[2].state == "orphan":
+            # the late COMP of a timed-out commit only ends its record
+            model.end(now, comp[2])
+        elif comp is not None:
             record = comp[2]
             error = comp[3].get("status", 0) == 1 or record.poison
             model.expect_event(now, "bdone", (record.bslot, int(error)), f"COMP of record {record.rec}")
@@ -602,6 +607,39 @@ async def snoop_force(dut):
 
 
 @cocotb.test()
+async def snoop_forced_stream(dut):
+    """Snoops in every cycle, the first eight forcing commits, answered within the bound from their arrival."""
+    bench = await started(dut, "snoop_forced_stream")
+    # Every granted line is eligible, as relaxed lines are
+    bench.relaxed = True
+    bench.hold = True
+    specs = [bench.write(0x7000 + number) for number in range(TRACKERS)]
+    await bench.until(lambda: all(bench.record_of(spec) is not None and bench.record_of(spec).granted
+                                  and bench.by_trk[bench.record_of(spec).trk].granted for spec in specs),
+                      what="the grants")
+    # The snoop queue of the bench stands for the SNP FIFO, so a snoop is due
+    # where an empty FIFO would offer it
+    start = bench.now
+    due = {}
+    for number, spec in enumerate(specs):
+        due[bench.snoop(bench.record_of(spec).addr, delay=number)] = start + number
+    for number in range(TRACKERS):
+        due[bench.snoop(0x7800 + number, delay=TRACKERS + number)] = start + TRACKERS + number
+    await bench.until(lambda: not bench.model.snoops and not bench.snoop_queue, what="the snoop answers")
+    answers = {snoop.stag: snoop for snoop in bench.model.answered}
+    waits = [answers[stag].answered - cycle for stag, cycle in due.items()]
+    forced = [answers[stag].query[1] for stag in list(due)[:TRACKERS] if answers[stag].query]
+    write_figure("snoop_forced_stream", f"FIFO output to answer  {waits} cycles, worst {max(waits)}")
+    expect(forced == ["force"] * TRACKERS, f"snooped lines were not all forced: {forced}")
+    # The SNP input register and FIFO take two of the 16 cycles from SNP arrival,
+    # and the RSP.S register one
+    expect(max(waits) <= UNIT_SNOOP_BOUND, f"a snoop took {max(waits)} cycles from the FIFO output to its "
+           f"answer: {waits}")
+    bench.hold = False
+    await bench.finish()
+
+
+@cocotb.test()
 async def snoop_drop(dut):
     bench = await started(dut, "snoop_drop")
     _, second = await granted_pair(bench, 0x80)
@@ -858,6 +896,116 @@ async def timeout_late_grant(dut):
                if entry[1] == "wreq" and entry[2] == CANCEL and entry[3] == record.rec]
     expect(len(cancels) == 1, f"late grant of a timed-out request answered with {len(cancels)} CANCEL messages")
     expect(bench.record_of(after).requests, "the line after a timed-out request never requested")
+
+
+def fourth_tick(bench, start):
+    """The tick on which a wait that counts ticks from cycle start times out."""
+    period = bench.tick_period
+    first = -(-start // period) * period
+    return first + 3 * period
+
+
+def expect_timeout(bench, record, cycle, committed=False):
+    if committed:
+        bench.model.expect_event(cycle, "bdone", (record.bslot, 1), f"timeout of record {record.rec}")
+    else:
+        bench.model.expect_event(cycle, "fail", record.trk, f"timeout of record {record.rec}")
+    bench.model.expect_event(cycle, "err", (ERR_TIMEOUT, record.rec, record.addr), f"timeout of record {record.rec}")
+
+
+@cocotb.test()
+async def timeout_many_expire(dut):
+    """Every request times out on one tick, and each GRANT comes after that tick."""
+    bench = await started(dut, "timeout_many_expire")
+    bench.tick_period = 40
+    bench.policy = lambda record, attempt: "late"
+    for number in range(TRACKERS):
+        bench.write(0x5100 + number)
+    await bench.until(lambda: len(bench.late) == TRACKERS, what="the requests")
+    records = list(bench.late)
+
+    # A request counts the ticks after its request cycle
+    expiry = {record.rec: fourth_tick(bench, record.requests[0][0] + 1) for record in records}
+    last = max(expiry.values())
+    for record in records:
+        # The follow-up of several records may leave one per cycle
+        expect_timeout(bench, record, expiry[record.rec] + len(records))
+    await bench.until(lambda: bench.now > last, what="the timeout tick")
+    for record in records:
+        record.state = "orphan"
+
+    # The grants come one per cycle from the cycle after the tick, in reverse
+    # record order
+    for delay, record in enumerate(sorted(records, key=lambda record: record.rec, reverse=True)):
+        bench.respond(delay, "grant", record)
+    write_figure("timeout_many_expire", f"records {len(records)}, ticks of expiry {sorted(set(expiry.values()))}, "
+                 f"grants from cycle {bench.now}")
+    await bench.finish()
+    for record in records:
+        cancels = cancels_of(bench, record)
+        expect(len(cancels) == 1, f"late grant of timed-out record {record.rec} answered with {len(cancels)} "
+               f"CANCEL messages")
+
+
+@cocotb.test()
+async def timeout_beside_comps(dut):
+    """A waiting request and a waiting commit time out while a COMP of other records arrives in every cycle."""
+    bench = await started(dut, "timeout_beside_comps")
+    period = 64
+    bench.tick_period = period
+    bench.comp_delay = (10 ** 6, 10 ** 6)
+    await bench.until(lambda: bench.now % period == 1, what="a tick")
+
+    # The commit that times out
+    target = bench.write(0x5200)
+    await bench.until(lambda: bench.record_of(target) is not None and bench.record_of(target).committed,
+                      what="the first commit")
+    committed = bench.record_of(target)
+    retired = [cycle for cycle, entry in bench.retires if entry.record is committed][0]
+
+    # Older lines granted and held out of the commit select, then the request
+    # that times out
+    bench.hold = True
+    others = [bench.write(0x5210 + number) for number in range(TRACKERS - 1)]
+    waiting_spec = bench.write(0x5300)
+    bench.policy = lambda record, attempt: "late" if record.addr == 0x5300 else "grant"
+    await bench.until(lambda: bench.late and all(bench.record_of(spec) is not None and bench.record_of(spec).granted
+                                                 for spec in others), what="the grants and the request")
+    waiting = bench.record_of(waiting_spec)
+
+    # The record table enters its commit wait two cycles after the retire
+    expiry = fourth_tick(bench, retired + 2)
+    expect(fourth_tick(bench, waiting.requests[0][0] + 1) == expiry,
+           f"the request at cycle {waiting.requests[0][0]} and the commit at cycle {retired} time out on "
+           f"different ticks")
+
+    # The other lines commit in the next tick period, so they are not timed out
+    await bench.until(lambda: bench.now > expiry - 2 * period, what="the next tick period")
+    bench.hold = False
+    await bench.until(lambda: all(bench.record_of(spec).committed for spec in others), what="the other commits")
+    expect(bench.now < expiry - 8, f"cycle {bench.now}: the other lines committed too late for the test")
+
+    # One COMP in every cycle from two cycles before the tick to five after it,
+    # the last being the late COMP of the timed-out commit. The late GRANT
+    # comes in the middle of the run.
+    held = {item[2].rec: item for item in bench.responses if item[1] == "comp"}
+    order = [bench.record_of(spec) for spec in others] + [committed]
+    for offset, record in enumerate(order):
+        item = held[record.rec]
+        bench.responses.remove(item)
+        bench.responses.append((expiry - 2 + offset, item[1], item[2], item[3]))
+    bench.responses.append((expiry + 3, "grant", waiting, {}))
+    await bench.until(lambda: bench.now > expiry, what="the timeout tick")
+    committed.state = "orphan"
+    waiting.state = "orphan"
+    expect_timeout(bench, committed, expiry + 1, committed=True)
+    expect_timeout(bench, waiting, expiry + 1)
+    write_figure("timeout_beside_comps", f"tick of expiry {expiry}, COMP run from {expiry - 2} to "
+                 f"{expiry - 3 + len(order)}, late GRANT at {expiry + 3}")
+    await bench.finish()
+    cancels = cancels_of(bench, waiting)
+    expect(len(cancels) == 1, f"late grant of timed-out record {waiting.rec} answered with {len(cancels)} CANCEL "
+           f"messages")
 
 
 @cocotb.test()

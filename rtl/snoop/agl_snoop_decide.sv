@@ -8,14 +8,20 @@ module agl_snoop_decide
   import agl_pkg::*;
   import agl_fabric_pkg::*;
 #(
-    parameter  int unsigned SLOTS     = 4,
-    localparam int unsigned SLOT_BITS = $clog2(SLOTS),
-    localparam int unsigned AGE_BITS  = 5,
-    // Cycles from the decision to a raised response, two lookup cycles before
-    localparam int unsigned RSP_BOUND = 14
+    parameter  int unsigned SLOTS       = 12,
+    // Longest wait from a decision to the retire of a forced or busy tracker,
+    // as seen through the retire register, while DAT.O has a credit. A
+    // forced commit takes four cycles, and four more if it waits for a merge.
+    parameter  int unsigned RETIRE_WAIT = 8,
+    localparam int unsigned SLOT_BITS   = $clog2(SLOTS),
+    localparam int unsigned COUNT_BITS  = $clog2(SLOTS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // Admission
+    input  logic admit_i,
+    output logic admit_ready_o,
 
     // Decision stage
     input  logic     decide_valid_i,
@@ -43,36 +49,37 @@ module agl_snoop_decide
     output snp_rsp_msg_t rsp_o
 );
 
+  function automatic logic [SLOT_BITS-1:0] next_slot(logic [SLOT_BITS-1:0] slot);
+    return (slot == SLOT_BITS'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
   typedef enum logic [1:0] {
     SLOT_EMPTY  = 2'd0,
     SLOT_RETIRE = 2'd1,
     SLOT_DONE   = 2'd2
   } slot_state_e;
 
-  slot_state_e                  slot_state_q  [SLOTS];
-  slot_state_e                  slot_state_d  [SLOTS];
-  snp_status_e                  slot_status_q [SLOTS];
-  snp_status_e                  slot_status_d [SLOTS];
-  snp_tag_t                     slot_stag_q   [SLOTS];
-  wr_trk_t                      slot_trk_q    [SLOTS];
-  logic                         slot_forced_q [SLOTS];
-  logic         [ AGE_BITS-1:0] slot_age_q    [SLOTS];
+  slot_state_e                   slot_state_q [SLOTS];
+  slot_state_e                   slot_state_d [SLOTS];
+  snp_status_e                   slot_status_q[SLOTS];
+  snp_status_e                   slot_status_d[SLOTS];
+  snp_tag_t                      slot_stag_q  [SLOTS];
+  wr_trk_t                       slot_trk_q   [SLOTS];
 
-  logic         [    SLOTS-1:0] slot_empty;
-  logic         [    SLOTS-1:0] slot_done;
-  logic         [SLOT_BITS-1:0] alloc_idx;
-  logic         [    SLOTS-1:0] send_gnt;
-  logic         [SLOT_BITS-1:0] send_idx;
-  logic                         send_valid;
-  logic                         rsp_load;
+  logic         [     SLOTS-1:0] slot_empty;
+  logic         [     SLOTS-1:0] slot_done;
+  logic         [ SLOT_BITS-1:0] alloc_idx;
+  logic         [ SLOT_BITS-1:0] send_idx;
+  logic                          send_valid;
+  logic                          rsp_load;
+  logic         [COUNT_BITS-1:0] admit_count_q;
 
-  logic                         park;
-  logic                         answer_now;
-  snp_status_e                  answer_status;
+  logic                          park;
+  logic                          answer_now;
+  snp_status_e                   answer_status;
 
-  logic                         rsp_valid_q;
-  snp_rsp_msg_t                 rsp_q;
-  logic                         rsp_stall;
+  logic                          rsp_valid_q;
+  snp_rsp_msg_t                  rsp_q;
 
   // ==========================================================================
   // Decision
@@ -117,10 +124,29 @@ module agl_snoop_decide
   end
 
   // ==========================================================================
+  // Admission
+  // ==========================================================================
+  // A snoop counts from its admission until its response is loaded, so no
+  // more snoops are in lookup or in a slot than there are slots. The count
+  // falls at the load rather than at the handshake, which leaves it below the
+  // limit for a stream of forced commits while RSP.S has credits.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_count_q <= '0;
+    end else begin
+      admit_count_q <= admit_count_q + COUNT_BITS'(admit_i) - COUNT_BITS'(rsp_load);
+    end
+  end
+
+  assign admit_ready_o = (admit_count_q < COUNT_BITS'(SLOTS));
+
+  // ==========================================================================
   // Slots
   // ==========================================================================
-  // Every decided snoop takes a slot. The caller admits no more snoops than
-  // there are slots, so a free slot always exists at the decision.
+  // Slots form a ring in decision order, and responses leave from its head.
+  // Answers therefore leave in arrival order, and an answer waits only for
+  // older ones, each of which has its own bound.
 
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -129,31 +155,22 @@ module agl_snoop_decide
     end
   end
 
-  always_comb begin
-    alloc_idx = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_empty[s]) begin
-        alloc_idx = SLOT_BITS'(s);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_idx <= '0;
+      send_idx  <= '0;
+    end else begin
+      if (park || answer_now) begin
+        alloc_idx <= next_slot(alloc_idx);
+      end
+      if (rsp_load) begin
+        send_idx <= next_slot(send_idx);
       end
     end
   end
 
-  // Done slots are sent round robin, so a done slot waits for at most the
-  // other slots. A fixed priority would let a stream of quick answers in low
-  // slots hold back a high slot without bound.
-  agl_rr_arb #(
-      .N(SLOTS)
-  ) u_send_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (slot_done),
-      .advance_i  (rsp_load),
-      .gnt_o      (send_gnt),
-      .gnt_idx_o  (send_idx),
-      .gnt_valid_o(send_valid)
-  );
-
-  assign rsp_load = send_valid && (!rsp_valid_q || rsp_ready_i);
+  assign send_valid = slot_done[send_idx];
+  assign rsp_load   = send_valid && (!rsp_valid_q || rsp_ready_i);
 
   always_comb begin
     retire_absorb_o = 1'b0;
@@ -188,22 +205,10 @@ module agl_snoop_decide
       for (int unsigned s = 0; s < SLOTS; s++) begin
         slot_state_q[s]  <= SLOT_EMPTY;
         slot_status_q[s] <= SNP_RSP_RELEASED;
-        slot_forced_q[s] <= 1'b0;
-        slot_age_q[s]    <= '0;
       end
     end else begin
       slot_state_q  <= slot_state_d;
       slot_status_q <= slot_status_d;
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        if ((slot_state_q[s] != SLOT_EMPTY) && !slot_forced_q[s] && !rsp_stall &&
-            (slot_age_q[s] != '1)) begin
-          slot_age_q[s] <= slot_age_q[s] + 1'b1;
-        end
-      end
-      if (park || answer_now) begin
-        slot_forced_q[alloc_idx] <= force_o;
-        slot_age_q[alloc_idx]    <= '0;
-      end
     end
   end
 
@@ -234,7 +239,6 @@ module agl_snoop_decide
     end
   end
 
-  assign rsp_stall   = rsp_valid_q && !rsp_ready_i;
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o       = rsp_q;
 
@@ -242,46 +246,60 @@ module agl_snoop_decide
   // Assertions
   // ==========================================================================
 
-  `AGL_ASSERT(a_slot_free, (park || answer_now) |-> (|slot_empty))
+  `AGL_ASSERT(a_admit_ready, admit_i |-> admit_ready_o)
+  `AGL_ASSERT(a_admit_count, admit_count_q <= COUNT_BITS'(SLOTS))
+  `AGL_ASSERT(a_slot_free, (park || answer_now) |-> slot_empty[alloc_idx])
   `AGL_ASSERT(a_one_outcome, decide_valid_i |-> (park ^ answer_now))
   `AGL_ASSERT(a_force_drop_excl, !(force_o && drop_o))
   `AGL_ASSERT_HANDSHAKE(a_rsp, rsp_valid_o, rsp_ready_i, rsp_o)
 
-  logic unused_signals;
-  assign unused_signals = ^{send_gnt};
-
 `ifndef SYNTHESIS
 `ifndef AGL_NO_ASSERT
-  // A done slot is sent within SLOTS cycles in which RSP.S has a credit
-  logic [SLOT_BITS:0] done_wait_q[SLOTS];
+  // Slots in use never outnumber admitted snoops
+  logic [COUNT_BITS-1:0] slots_used;
+
+  always_comb begin
+    slots_used = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      slots_used = slots_used + COUNT_BITS'(!slot_empty[s]);
+    end
+  end
+
+  `AGL_ASSERT(a_slots_admitted, slots_used <= admit_count_q)
+
+  // Retire wait of each parked slot. The answer bound of the unit pauses
+  // while a retire is owed past RETIRE_WAIT, because only a missing DAT.O
+  // credit, which this unit cannot see, holds a forced commit that long.
+  localparam int unsigned WAIT_BITS = $clog2(RETIRE_WAIT + 1);
+
+  logic [WAIT_BITS-1:0] park_wait_q[SLOTS];
+  logic [    SLOTS-1:0] park_late;
+  logic                 retire_late;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        done_wait_q[s] <= '0;
+        park_wait_q[s] <= '0;
       end
     end else begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (!slot_done[s] || (rsp_load && (send_idx == SLOT_BITS'(s)))) begin
-          done_wait_q[s] <= '0;
-        end else if (!rsp_stall) begin
-          done_wait_q[s] <= done_wait_q[s] + 1'b1;
+        if (slot_state_q[s] != SLOT_RETIRE) begin
+          park_wait_q[s] <= '0;
+        end else if (!park_late[s]) begin
+          park_wait_q[s] <= park_wait_q[s] + 1'b1;
         end
       end
     end
   end
 
-  for (genvar s = 0; s < SLOTS; s++) begin : g_done_sent
-    `AGL_ASSERT(a_done_sent, done_wait_q[s] < (SLOT_BITS + 1)'(SLOTS))
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      park_late[s] = (slot_state_q[s] == SLOT_RETIRE) && (park_wait_q[s] == WAIT_BITS'(RETIRE_WAIT));
+    end
   end
-`endif
-`endif
 
-  // Slot ages skip forced commits, which wait on DAT.O credits that this unit
-  // cannot see, and cycles in which RSP.S has no credit.
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_bound
-    `AGL_ASSERT(a_slot_bound,
-                (slot_state_q[s] != SLOT_EMPTY) |-> (slot_age_q[s] < AGE_BITS'(RSP_BOUND)))
-  end
+  assign retire_late = |park_late;
+`endif
+`endif
 
 endmodule

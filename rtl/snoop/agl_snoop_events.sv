@@ -24,6 +24,7 @@ module agl_snoop_events
     input err_kinds_t                    err_pend_i [LINE_RECORDS],
     input logic       [LINE_RECORDS-1:0] err_any_i,
     input logic       [LINE_RECORDS-1:0] poison_i,
+    input logic       [LINE_RECORDS-1:0] bdone_error_i,
     input logic       [ WR_TRACKERS-1:0] fail_pend_i,
 
     // Tracker failures
@@ -37,9 +38,8 @@ module agl_snoop_events
     input  logic                  comp_i,
     input  logic                  comp_error_i,
     input  logic   [REC_BITS-1:0] comp_rec_i,
-    input  logic                  timeout_i,
-    input  logic                  timeout_commit_i,
-    input  logic   [REC_BITS-1:0] timeout_rec_i,
+    input  logic                  late_bdone_i,
+    input  logic   [REC_BITS-1:0] late_bdone_rec_i,
     output logic                  bdone_valid_o,
     output bdone_t                bdone_o,
 
@@ -135,23 +135,24 @@ module agl_snoop_events
   // B completions
   // ==========================================================================
   // COMP closes its B slot line. A timed-out commit closes it with an error,
-  // and its late COMP is dropped.
+  // and its late COMP is dropped. A completion from the follow-up pick goes
+  // first, and a COMP in the same cycle waits in the pick instead.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bdone_valid_q <= 1'b0;
     end else begin
-      bdone_valid_q <= comp_i || (timeout_i && timeout_commit_i);
+      bdone_valid_q <= comp_i || late_bdone_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (comp_i) begin
+    if (late_bdone_i) begin
+      bdone_q.bslot <= bslot_i[late_bdone_rec_i];
+      bdone_q.error <= bdone_error_i[late_bdone_rec_i] || poison_i[late_bdone_rec_i];
+    end else if (comp_i) begin
       bdone_q.bslot <= bslot_i[comp_rec_i];
       bdone_q.error <= comp_error_i || poison_i[comp_rec_i];
-    end else if (timeout_i) begin
-      bdone_q.bslot <= bslot_i[timeout_rec_i];
-      bdone_q.error <= 1'b1;
     end
   end
 

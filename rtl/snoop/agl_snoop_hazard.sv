@@ -85,8 +85,8 @@ module agl_snoop_hazard
   localparam int unsigned TRK_BITS = $clog2(WR_TRACKERS);
   // Sizes below 16 records, used by the proofs, keep the CAM in one bank
   localparam int unsigned CAM_BANKS = (LINE_RECORDS >= 16) ? 4 : 1;
-  localparam int unsigned SNP_SLOTS = 4;
-  localparam int unsigned SNP_COUNT_BITS = $clog2(SNP_SLOTS + 1);
+  localparam int unsigned SNP_SLOTS = 12;
+  localparam int unsigned SNP_COUNT_BITS = $clog2(SNP_SLOTS + 2);
 
   typedef logic [REC_BITS-1:0] rec_sel_t;
   typedef logic [LINE_RECORDS-1:0] rec_vec_t;
@@ -126,7 +126,9 @@ module agl_snoop_hazard
   rec_vec_t                        pend_q;
   rec_vec_t                        gpend_q;
   rec_vec_t                        release_q;
-  rec_vec_t                        late_q;
+  rec_vec_t                        fail_wait_q;
+  rec_vec_t                        bdone_wait_q;
+  rec_vec_t                        bdone_error_q;
   logic       [   WR_TRACKERS-1:0] fail_pend_q;
   rec_vec_t                        live_vec;
   rec_vec_t                        owner_vec;
@@ -187,6 +189,7 @@ module agl_snoop_hazard
   logic                            snp_requeue;
   logic                            snp_replace;
   logic                            retire_absorb;
+  logic                            snp_admit_ready;
   logic       [SNP_COUNT_BITS-1:0] snp_count_q;
 
   // Retire event, registered on entry
@@ -234,7 +237,7 @@ module agl_snoop_hazard
   // Timeouts
   rec_sel_t                        tout_idx;
   logic                            tout_fire;
-  rec_state_e                      tout_state;
+  logic                            bdone_fire;
 
   // Ends
   rec_sel_t                        chain_idx;
@@ -274,7 +277,7 @@ module agl_snoop_hazard
   );
 
   assign rec_idx_o   = rec_idx_t'(pool_idx);
-  assign release_req = release_q & ~err_any_vec;
+  assign release_req = release_q & ~err_any_vec & ~fail_wait_q & ~bdone_wait_q;
 
   agl_rr_arb #(
       .N(LINE_RECORDS)
@@ -323,7 +326,7 @@ module agl_snoop_hazard
   // A snoop takes the lookup port ahead of a closing line. Cycle 1 compares
   // addresses, cycle 2 qualifies the hits with the state of that cycle.
 
-  assign snp_ready_o  = (snp_count_q < SNP_COUNT_BITS'(SNP_SLOTS));
+  assign snp_ready_o  = snp_admit_ready;
   assign snp_fire     = snp_valid_i && snp_ready_o;
   assign line_ready_o = !snp_fire;
   assign line_fire    = line_valid_i && line_ready_o;
@@ -476,6 +479,8 @@ module agl_snoop_hazard
   ) u_decide (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
+      .admit_i              (snp_fire),
+      .admit_ready_o        (snp_admit_ready),
       .decide_valid_i       (s2_valid_q),
       .decide_stag_i        (s2_stag_q),
       .decide_trk_i         (query_trk_q),
@@ -500,7 +505,7 @@ module agl_snoop_hazard
 
   // The record table takes the decision one cycle later, to keep the
   // ordering engine answers off the record update. Meanwhile the record is
-  // held out of the request queue, the grant delivery and the timeout pick.
+  // held out of the request queue and the grant delivery.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       effect_requeue_q <= 1'b0;
@@ -528,7 +533,8 @@ module agl_snoop_hazard
       .state_i         (state_q),
       .trk_i           (trk_q),
       .linked_i        (linked_q),
-      .late_i          (late_q),
+      .fail_wait_i     (fail_wait_q),
+      .bdone_wait_i    (bdone_wait_q),
       .rspa_valid_i    (rspa_valid_i),
       .rspa_i          (rspa_i),
       .rspc_valid_i    (rspc_valid_i),
@@ -545,10 +551,6 @@ module agl_snoop_hazard
       .retire_valid_i  (retire_valid_q),
       .retire_i        (retire_q),
       .retire_absorb_i (retire_absorb),
-      .snoop_valid_i   (s2_valid_q),
-      .snoop_rec_i     (s2_rec_q),
-      .effect_valid_i  (effect_requeue_q || effect_end_q),
-      .effect_rec_i    (effect_rec_q),
       .rspa_rec_o      (rspa_rec),
       .grant_o         (grant_event),
       .late_grant_o    (late_grant),
@@ -573,8 +575,8 @@ module agl_snoop_hazard
       .retire_end_o    (retire_end),
       .retire_mask_o   (retire_mask),
       .timeout_fire_o  (tout_fire),
-      .timeout_rec_o   (tout_idx),
-      .timeout_state_o (tout_state)
+      .bdone_fire_o    (bdone_fire),
+      .timeout_rec_o   (tout_idx)
   );
 
   assign gdata_live_o = gdata_event;
@@ -629,6 +631,7 @@ module agl_snoop_hazard
       .comp_error_op_i  (rspc_valid_i && !tag_is_rd(rspc_i.tag) && (rspc_i.status == COMP_ERROR)),
       .comp_error_i     (comp_linked && (rspc_i.status == COMP_ERROR)),
       .comp_rec_i       (rspc_rec),
+      .comp_defer_i     (comp_linked && bdone_fire),
       .retire_valid_i   (retire_valid_q),
       .retire_trk_i     (retire_q.trk),
       .retire_now_i     (retire_valid_i),
@@ -640,6 +643,7 @@ module agl_snoop_hazard
       .snoop_requeue_i  (effect_requeue_q),
       .snoop_rec_i      (effect_rec_q),
       .timeout_fire_i   (tout_fire),
+      .bdone_fire_i     (bdone_fire),
       .timeout_rec_i    (tout_idx),
       .end_valid_i      (end_valid),
       .end_rec_i        (end_rec),
@@ -663,7 +667,9 @@ module agl_snoop_hazard
       .pend_o           (pend_q),
       .gpend_o          (gpend_q),
       .release_o        (release_q),
-      .late_o           (late_q),
+      .fail_wait_o      (fail_wait_q),
+      .bdone_wait_o     (bdone_wait_q),
+      .bdone_error_o    (bdone_error_q),
       .fail_pend_o      (fail_pend_q),
       .live_o           (live_vec),
       .owner_o          (owner_vec),
@@ -768,6 +774,7 @@ module agl_snoop_hazard
       .err_pend_i      (err_pend_q),
       .err_any_i       (err_any_vec),
       .poison_i        (poison_q),
+      .bdone_error_i   (bdone_error_q),
       .fail_pend_i     (fail_pend_q),
       .retire_valid_i  (retire_valid_i),
       .retire_trk_i    (retire_i.trk),
@@ -777,9 +784,8 @@ module agl_snoop_hazard
       .comp_i          (comp_linked),
       .comp_error_i    (rspc_i.status == COMP_ERROR),
       .comp_rec_i      (rspc_rec),
-      .timeout_i       (tout_fire),
-      .timeout_commit_i(tout_state == REC_COMMITTED),
-      .timeout_rec_i   (tout_idx),
+      .late_bdone_i    (bdone_fire),
+      .late_bdone_rec_i(tout_idx),
       .bdone_valid_o   (bdone_valid_o),
       .bdone_o         (bdone_o),
       .err_pick_o      (err_pick),
@@ -860,7 +866,69 @@ module agl_snoop_hazard
   `AGL_ASSERT(a_query_for_grant, owner_granted |-> snp_query_valid_o)
   `AGL_ASSERT(a_query_grant_queried, snp_query_grant_o |-> snp_query_valid_o)
   `AGL_ASSERT(a_query_grant_plain, snp_query_grant_o |-> !merging_q[s2_rec_q])
-  `AGL_ASSERT(a_snp_count, snp_count_q <= SNP_COUNT_BITS'(SNP_SLOTS))
+
+  // Admission leaves one more answer in the RSP.S register
+  `AGL_ASSERT(a_snp_count, snp_count_q <= SNP_COUNT_BITS'(SNP_SLOTS + 1))
+
+  // Answer bound. A snoop is answered within SNP_UNIT_BOUND counted cycles of
+  // its first cycle at the unit input. With the SNP input register and FIFO
+  // ahead and the RSP.S register behind, that is the limit from SNP arrival
+  // to SNP_RSP of the Interface Specification, section 6. Cycles in which
+  // RSP.S has no credit are not counted, nor cycles in which the ordering
+  // engine owes a retire longer than RETIRE_WAIT of the decision stage,
+  // which only a missing DAT.O credit causes. Answers leave in admission
+  // order, so a ring of ages in that order names the one being answered.
+  localparam int unsigned SNP_UNIT_BOUND = 13;
+  localparam int unsigned BOUND_BITS = 5;
+  localparam int unsigned RING_BITS = $clog2(SNP_SLOTS) + 1;
+
+  typedef logic [BOUND_BITS-1:0] bound_age_t;
+
+  logic                 bound_count;
+  logic                 input_waiting_q;
+  bound_age_t           input_age_q;
+  bound_age_t           input_age;
+  bound_age_t           ring_age_q [2**RING_BITS];
+  snp_tag_t             ring_stag_q[2**RING_BITS];
+  logic [RING_BITS-1:0] ring_in_q;
+  logic [RING_BITS-1:0] ring_out_q;
+  logic                 rsp_fire;
+
+  assign bound_count = !(snp_rsp_valid_o && !snp_rsp_ready_i) && !u_decide.retire_late;
+  assign rsp_fire    = snp_rsp_valid_o && snp_rsp_ready_i;
+  assign input_age   = input_waiting_q ? input_age_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_waiting_q <= 1'b0;
+      input_age_q     <= '0;
+      ring_in_q       <= '0;
+      ring_out_q      <= '0;
+    end else begin
+      input_waiting_q <= snp_valid_i && !snp_fire;
+      if (snp_valid_i && !snp_fire) begin
+        input_age_q <= input_age + bound_age_t'(bound_count);
+      end
+      for (int unsigned e = 0; e < 2 ** RING_BITS; e++) begin
+        if (bound_count && (ring_age_q[e] != '1)) begin
+          ring_age_q[e] <= ring_age_q[e] + 1'b1;
+        end
+      end
+      if (snp_fire) begin
+        ring_age_q[ring_in_q]  <= input_age + bound_age_t'(bound_count);
+        ring_stag_q[ring_in_q] <= snp_i.stag;
+        ring_in_q              <= ring_in_q + 1'b1;
+      end
+      if (rsp_fire) begin
+        ring_out_q <= ring_out_q + 1'b1;
+      end
+    end
+  end
+
+  `AGL_ASSERT(a_snp_input_bound, snp_valid_i |-> (input_age <= bound_age_t'(SNP_UNIT_BOUND)))
+  `AGL_ASSERT(a_snp_answer_order, rsp_fire |-> (snp_rsp_o.stag == ring_stag_q[ring_out_q]))
+  `AGL_ASSERT(a_snp_answer_bound,
+              (ring_out_q != ring_in_q) |-> (ring_age_q[ring_out_q] <= bound_age_t'(SNP_UNIT_BOUND)))
 
   `AGL_COVER(c_chain_wait, line_decide && cam_hit)
   `AGL_COVER(c_end_bypass, line_decide && |(cam_match_vec & tail_q & end_vec))
@@ -868,6 +936,7 @@ module agl_snoop_hazard
   `AGL_COVER(c_snoop_drop, snp_drop_o)
   `AGL_COVER(c_snoop_replace, snp_replace)
   `AGL_COVER(c_timeout, tout_fire)
+  `AGL_COVER(c_comp_defer, comp_linked && bdone_fire)
 `endif
 `endif
 

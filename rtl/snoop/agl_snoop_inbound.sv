@@ -20,7 +20,8 @@ module agl_snoop_inbound
     input rec_state_e                    state_i [LINE_RECORDS],
     input wr_trk_t                       trk_i   [LINE_RECORDS],
     input logic       [LINE_RECORDS-1:0] linked_i,
-    input logic       [LINE_RECORDS-1:0] late_i,
+    input logic       [LINE_RECORDS-1:0] fail_wait_i,
+    input logic       [LINE_RECORDS-1:0] bdone_wait_i,
 
     // Fabric engine
     input logic      rspa_valid_i,
@@ -41,10 +42,6 @@ module agl_snoop_inbound
     input logic                      retire_valid_i,
     input wr_retire_t                retire_i,
     input logic                      retire_absorb_i,
-    input logic                      snoop_valid_i,
-    input logic       [REC_BITS-1:0] snoop_rec_i,
-    input logic                      effect_valid_i,
-    input logic       [REC_BITS-1:0] effect_rec_i,
 
     // RSP.A
     output logic [REC_BITS-1:0] rspa_rec_o,
@@ -77,10 +74,10 @@ module agl_snoop_inbound
     output logic                    retire_end_o,
     output logic [LINE_RECORDS-1:0] retire_mask_o,
 
-    // Timeout
-    output logic                      timeout_fire_o,
-    output logic       [REC_BITS-1:0] timeout_rec_o,
-    output rec_state_e                timeout_state_o
+    // Timeout follow-up
+    output logic                timeout_fire_o,
+    output logic                bdone_fire_o,
+    output logic [REC_BITS-1:0] timeout_rec_o
 );
 
   typedef logic [REC_BITS-1:0] rec_sel_t;
@@ -129,6 +126,7 @@ module agl_snoop_inbound
   logic     tout_pick;
   logic     tout_conflict;
   logic     tout_fire;
+  logic     bdone_fire;
   logic     tout_cand_q;
   rec_sel_t tout_rec_q;
   logic     limit_linked;
@@ -202,13 +200,14 @@ module agl_snoop_inbound
 
 
   // ==========================================================================
-  // Timeouts
+  // Timeout follow-up
   // ==========================================================================
-  // One expired record is handled per cycle, and only when no other event
-  // touches it in that cycle. The pick is registered and checked again when
-  // it is used.
+  // The record table orphans every expired record at its tick. What is left
+  // to send, a tracker fail or a B completion, leaves here one record per
+  // cycle. The pick is registered and checked again when it is used, and a
+  // fail waits while its tracker retires, because the tracker may be reused.
 
-  assign tout_req = late_i & linked_i & ~rec_onehot(tout_cand_q, tout_rec_q);
+  assign tout_req = (fail_wait_i | bdone_wait_i) & ~rec_onehot(tout_cand_q, tout_rec_q);
 
   agl_rr_arb #(
       .N(LINE_RECORDS)
@@ -234,16 +233,10 @@ module agl_snoop_inbound
     tout_rec_q <= tout_idx;
   end
 
-  assign tout_conflict = (rspa_write && (rspa_rec == tout_rec_q)) ||
-      (dati_valid_i && (dati_rec == tout_rec_q)) ||
-      rspc_valid_i ||
-      (limit_valid_i && (limit_rec == tout_rec_q)) ||
-      (reissue_valid_i && (reissue_rec == tout_rec_q)) ||
-      (retire_now_i && (retire_now_rec_i == tout_rec_q)) ||
-      (retire_valid_i && (retire_rec == tout_rec_q)) ||
-      (snoop_valid_i && (snoop_rec_i == tout_rec_q)) ||
-      (effect_valid_i && (effect_rec_i == tout_rec_q));
-  assign tout_fire = tout_cand_q && late_i[tout_rec_q] && linked_i[tout_rec_q] && !tout_conflict;
+  assign tout_conflict = (retire_now_i && (retire_now_rec_i == tout_rec_q)) ||
+      (retire_valid_i && (retire_rec == tout_rec_q));
+  assign tout_fire = tout_cand_q && fail_wait_i[tout_rec_q] && !tout_conflict;
+  assign bdone_fire = tout_cand_q && bdone_wait_i[tout_rec_q];
 
   // ==========================================================================
   // Outputs
@@ -271,8 +264,8 @@ module agl_snoop_inbound
   assign retire_commit_o = retire_commit;
   assign retire_end_o = retire_end;
   assign timeout_fire_o = tout_fire;
+  assign bdone_fire_o = bdone_fire;
   assign timeout_rec_o = tout_rec_q;
-  assign timeout_state_o = state_i[tout_rec_q];
 
   logic unused_signals;
   assign unused_signals = ^{tout_gnt, rspc_i.status, retire_i.forced};
@@ -288,5 +281,8 @@ module agl_snoop_inbound
   `AGL_ASSERT(a_retire_after_lookup, retire_match |-> (state_i[retire_rec] != REC_LOOKUP))
   `AGL_ASSERT(a_commit_granted,
               (retire_match && retire_commit) |-> (state_i[retire_rec] == REC_GRANTED))
+
+  // A record waits for one follow-up at a time
+  `AGL_ASSERT(a_one_follow_up, (fail_wait_i & bdone_wait_i) == '0)
 
 endmodule

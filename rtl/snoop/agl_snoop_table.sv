@@ -56,6 +56,7 @@ module agl_snoop_table
     input logic                comp_error_op_i,
     input logic                comp_error_i,
     input logic [REC_BITS-1:0] comp_rec_i,
+    input logic                comp_defer_i,
 
     // Retirement from the ordering engine
     input logic                   retire_valid_i,
@@ -67,10 +68,11 @@ module agl_snoop_table
     input logic                   retire_absorb_i,
     input logic    [REC_BITS-1:0] retire_rec_i,
 
-    // Snoop requeue and timeout
+    // Snoop requeue and timeout follow-up
     input logic                snoop_requeue_i,
     input logic [REC_BITS-1:0] snoop_rec_i,
     input logic                timeout_fire_i,
+    input logic                bdone_fire_i,
     input logic [REC_BITS-1:0] timeout_rec_i,
 
     // Ends
@@ -100,7 +102,9 @@ module agl_snoop_table
     output logic       [LINE_RECORDS-1:0] pend_o,
     output logic       [LINE_RECORDS-1:0] gpend_o,
     output logic       [LINE_RECORDS-1:0] release_o,
-    output logic       [LINE_RECORDS-1:0] late_o,
+    output logic       [LINE_RECORDS-1:0] fail_wait_o,
+    output logic       [LINE_RECORDS-1:0] bdone_wait_o,
+    output logic       [LINE_RECORDS-1:0] bdone_error_o,
     output logic       [ WR_TRACKERS-1:0] fail_pend_o,
 
     // State classes
@@ -208,8 +212,12 @@ module agl_snoop_table
   rec_vec_t                   gpend_d;
   rec_vec_t                   release_q;
   rec_vec_t                   release_d;
-  rec_vec_t                   late_q;
-  rec_vec_t                   late_d;
+  rec_vec_t                   fail_wait_q;
+  rec_vec_t                   fail_wait_d;
+  rec_vec_t                   bdone_wait_q;
+  rec_vec_t                   bdone_wait_d;
+  rec_vec_t                   bdone_error_q;
+  rec_vec_t                   bdone_error_d;
   trk_vec_t                   fail_pend_q;
   trk_vec_t                   fail_pend_d;
 
@@ -244,7 +252,12 @@ module agl_snoop_table
   rec_vec_t                   gdata_vec;
   rec_vec_t                   reissue_vec;
   rec_vec_t                   requeue_vec;
-  rec_vec_t                   tout_vec;
+  rec_vec_t                   expire_vec;
+  rec_vec_t                   touch_vec;
+  rec_vec_t                   fire_vec;
+  rec_vec_t                   bdone_fire_vec;
+  rec_vec_t                   defer_vec;
+  rec_vec_t                   trk_retired_vec;
   rec_vec_t                   retire_vec;
   rec_vec_t                   wait_state;
   rec_vec_t                   cancel_state;
@@ -430,7 +443,6 @@ module agl_snoop_table
   assign pred_vec    = chain_pred_vec_i & {LINE_RECORDS{decide_i}};
   assign wait_vec    = decide_vec & {LINE_RECORDS{chain_hit_i}};
   assign requeue_vec = rec_onehot(snoop_requeue_i, snoop_rec_i);
-  assign tout_vec    = rec_onehot(timeout_fire_i, timeout_rec_i);
 
   always_comb begin
     for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
@@ -531,7 +543,7 @@ module agl_snoop_table
   assign tail_d = (tail_q | line_vec) & ~pred_vec & ~end_vec;
   assign pred_d = ((pred_q & ~line_vec) | wait_vec) & ~wake_vec & ~end_vec;
   assign succ_valid_d = ((succ_valid_q & ~line_vec) | pred_vec) & ~end_vec;
-  assign linked_d = (linked_q | line_vec) & ~retire_unlink_vec & ~tout_vec & ~end_vec;
+  assign linked_d = (linked_q | line_vec) & ~retire_unlink_vec & ~expire_vec & ~end_vec;
   assign credited_d = ((credited_q & ~line_vec & ~request_sent_i) | reissue_vec) & ~requeue_vec;
   assign poison_d = ((poison_q & ~line_vec) | (gdata_grant_vec & {LINE_RECORDS{gdata_poison_i}})) &
       ~requeue_vec;
@@ -548,15 +560,20 @@ module agl_snoop_table
     end
   end
 
-  // Timeout ages. Entering a timed state restarts the age, so the age and the
-  // late flag of a record in any other state are stale and masked at the pick.
+  // Timeout ages. Entering a timed state restarts the age, so the age of a
+  // record in any other state is stale.
   assign restart_vec = request_sent_i | retry_vec | retire_commit_vec;
   assign age_step = linked_q & timed_vec & {LINE_RECORDS{timeout_tick_i}};
-  assign age_clear = tout_vec | restart_vec;
+  assign age_clear = expire_vec | restart_vec;
 
   always_comb begin
     for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
       age_full[r] = (tage_q[r] == '1);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < LINE_RECORDS; r++) begin
       if (age_clear[r]) begin
         tage_d[r] = '0;
       end else if (age_step[r] && !age_full[r]) begin
@@ -567,7 +584,33 @@ module agl_snoop_table
     end
   end
 
-  assign late_d = (late_q | (age_step & age_full)) & ~age_clear & ~end_vec;
+  // Every record whose wait ends on this tick becomes an orphan at the tick,
+  // so an answer in the next cycle is already late. A record that an event
+  // meets in the tick cycle leaves its timed state or restarts its age, so it
+  // is left alone.
+  always_comb begin
+    touch_vec = end_vec | retire_unlink_vec;
+    for (int unsigned k = 0; k < STATE_EVENTS; k++) begin
+      touch_vec = touch_vec | state_event[k];
+    end
+  end
+
+  assign expire_vec = age_step & age_full & ~touch_vec;
+
+  // Timeout follow-up. The tracker fail and the B completion of a timed-out
+  // record leave one per cycle through the follow-up pick. A COMP that meets
+  // a B completion from that pick gives way and waits there itself, so
+  // neither can hold the other off for good. The record stays out of the
+  // pool until its follow-up has left.
+  assign fire_vec        = rec_onehot(timeout_fire_i, timeout_rec_i);
+  assign bdone_fire_vec  = rec_onehot(bdone_fire_i, timeout_rec_i);
+  assign defer_vec       = rec_onehot(comp_defer_i, comp_rec_i);
+  assign trk_retired_vec = rec_onehot(retire_valid_i, retire_rec_i) & retire_trk;
+
+  assign fail_wait_d = (fail_wait_q | (expire_vec & ~commit_state)) & ~fire_vec & ~trk_retired_vec;
+  assign bdone_wait_d = (bdone_wait_q | (expire_vec & commit_state) | defer_vec) & ~bdone_fire_vec;
+  assign bdone_error_d = (bdone_error_q & ~expire_vec & ~defer_vec) | (expire_vec & commit_state) |
+      (defer_vec & {LINE_RECORDS{comp_error_op_i}});
 
   // Pending errors
   assign err_clear_vec = rec_onehot(err_pick_i, err_rec_i);
@@ -579,7 +622,7 @@ module agl_snoop_table
       kinds[ERR_TYPE_FABRIC] = error_vec[r] || comp_error_vec[r];
       kinds[ERR_TYPE_POISON] = gdata_grant_vec[r] && gdata_poison_i;
       kinds[ERR_TYPE_RETRY_LIMIT] = limit_vec[r];
-      kinds[ERR_TYPE_TIMEOUT] = tout_vec[r];
+      kinds[ERR_TYPE_TIMEOUT] = expire_vec[r];
       err_pend_d[r] = err_clear_vec[r] ? (err_pend_q[r] & ~err_kinds_i) : (err_pend_q[r] | kinds);
     end
   end
@@ -591,7 +634,7 @@ module agl_snoop_table
   ) | trk_onehot(
       limit_i, trk_sel(trk_q[limit_rec_i])
   ) | trk_onehot(
-      timeout_fire_i && (state_q[timeout_rec_i] != REC_COMMITTED), trk_sel(trk_q[timeout_rec_i])
+      timeout_fire_i, trk_sel(trk_q[timeout_rec_i])
   );
   assign fail_pend_d = (fail_pend_q | fail_set) & ~fail_clear_i & ~trk_onehot(
       retire_now_i, trk_sel(retire_now_trk_i)
@@ -618,7 +661,8 @@ module agl_snoop_table
       pend_q       <= '0;
       gpend_q      <= '0;
       release_q    <= '0;
-      late_q       <= '0;
+      fail_wait_q  <= '0;
+      bdone_wait_q <= '0;
       fail_pend_q  <= '0;
     end else begin
       state_q      <= state_d;
@@ -634,14 +678,16 @@ module agl_snoop_table
       pend_q       <= pend_d;
       gpend_q      <= gpend_d;
       release_q    <= release_d;
-      late_q       <= late_d;
+      fail_wait_q  <= fail_wait_d;
+      bdone_wait_q <= bdone_wait_d;
       fail_pend_q  <= fail_pend_d;
     end
   end
 
-  // Successor links are qualified by succ_valid_q
+  // Successor links are qualified by succ_valid_q, error bits by bdone_wait_q
   always_ff @(posedge clk_i) begin
-    succ_q <= succ_d;
+    succ_q        <= succ_d;
+    bdone_error_q <= bdone_error_d;
   end
 
   // ==========================================================================
@@ -663,7 +709,9 @@ module agl_snoop_table
   assign pend_o      = pend_q;
   assign gpend_o     = gpend_q;
   assign release_o   = release_q;
-  assign late_o      = late_q & timed_vec;
+  assign fail_wait_o   = fail_wait_q;
+  assign bdone_wait_o  = bdone_wait_q;
+  assign bdone_error_o = bdone_error_q;
   assign fail_pend_o = fail_pend_q;
 
   logic unused_signals;
@@ -708,6 +756,14 @@ module agl_snoop_table
     end
   end
   `AGL_ASSERT(a_entry_alone, ((line_vec | decide_vec) & state_any) == '0)
+
+  // A timed-out record is an orphan until its follow-up has left, and it is
+  // never handed out again meanwhile
+  `AGL_ASSERT(a_wait_orphan, ((fail_wait_q | bdone_wait_q) & linked_q) == '0)
+  `AGL_ASSERT(a_wait_kept, ((fail_wait_q | bdone_wait_q) & line_vec) == '0)
+  `AGL_ASSERT(a_fire_waiting, timeout_fire_i |-> fail_wait_q[timeout_rec_i])
+  `AGL_ASSERT(a_bdone_fire_waiting, bdone_fire_i |-> bdone_wait_q[timeout_rec_i])
+  `AGL_ASSERT(a_defer_free, comp_defer_i |-> !bdone_wait_q[comp_rec_i])
 
   // A wake goes only to a waiting record, from its ended predecessor
   for (genvar r = 0; r < LINE_RECORDS; r++) begin : g_wake
