@@ -829,7 +829,9 @@ not left yet gets ``RELEASED`` after that same ``COMMIT``. A strict line
 behind an uncommitted older write is cancelled, which keeps two bridges from
 waiting on each other. For the cycle of its decision the snoop locks its
 record out of the commit selection. From SNP arrival to ``SNP_RSP`` takes at
-most 16 cycles while DAT.O and RSP.S have credits.
+most 16 cycles while DAT.O and RSP.S have credits. The bound does not cover
+a snoop that arrives while snoops that arrived during a lack of those credits
+are still unanswered.
 
 7. Ordering Where Requests Meet
 ===============================
@@ -910,9 +912,12 @@ when its line retires. Such a wait times out on the fourth tick, so between
 three and four tick periods after it started. The wait of a retried request
 starts again at its ``RETRY`` and runs while it waits for its credit grant.
 
-A timed-out write record drops its links to its tracker and B slot and
-becomes an orphan. A timed-out read tracker stays allocated, outside its ID
-list. A late ``GRANT`` is returned with ``CANCEL`` and late data is dropped.
+Every wait that times out on a tick does so at that tick, however many time
+out together. An answer to a write request or commit that arrives at the
+fabric port in the cycle of that tick or later is late. A timed-out write record drops its links to its
+tracker and B slot and becomes an orphan. A timed-out read tracker stays
+allocated, outside its ID list. The log entries, failed lines and B
+completions of waits that timed out together follow at one per cycle. A late ``GRANT`` is returned with ``CANCEL`` and late data is dropped.
 The late answer ends the orphan or frees the read tracker, unless it is a
 ``RETRY`` within RETRY_LIMIT.
 
