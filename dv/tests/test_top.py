@@ -195,23 +195,7 @@ CASES += [("tb_timeouts", "test_timeout_under_comp_stream", "small", 92)]
 CASES += [("tb_timeouts", "test_timeouts_random_edges", "small", seed) for seed in (93, 94)]
 
 # Failing cases that the project has accepted for now, each with its reason
-SNOOP_BOUND_ISSUE = ("a snoop that waits in the snoop FIFO while snoops ahead of it wait for forced "
-                     "commits is answered more than 16 cycles after it arrives")
-TIMEOUT_LATE = ("when many waits expire on one tick, some time out after the window of the Interface "
-                "Specification, section 8.2, so a late GRANT commits and a late COMP gives BRESP OKAY")
-TIMEOUT_STALLED = ("a wait is not timed out while a COMP arrives in every cycle (Interface Specification, "
-                   "section 8.2), so its late GRANT commits")
-KNOWN_ISSUES = {
-    "test_snoop_bound_full_fifo-small-94": SNOOP_BOUND_ISSUE,
-    "test_snoop_bound_full_fifo-small_no_merge-94": SNOOP_BOUND_ISSUE,
-    "test_snoop_bound_random-small-95": SNOOP_BOUND_ISSUE,
-    "test_snoop_bound_random-small_no_merge-96": SNOOP_BOUND_ISSUE,
-    "test_timeouts_expire_together-default-91": TIMEOUT_LATE,
-    "test_timeouts_expire_together-small-91": TIMEOUT_LATE,
-    "test_timeout_under_comp_stream-small-92": TIMEOUT_STALLED,
-    "test_timeouts_random_edges-small-93": f"{TIMEOUT_LATE}, and {TIMEOUT_STALLED}",
-    "test_timeouts_random_edges-small-94": f"{TIMEOUT_LATE}, and {TIMEOUT_STALLED}",
-}
+KNOWN_ISSUES = {}
 
 
 def file_list(path):
