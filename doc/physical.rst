@@ -25,7 +25,11 @@ and neither setup nor hold slack is negative at the WC and BC corners with the
 which is sized for 30% with 4 um channels around its register-file macros.
 Pins are placed on M4 and M5 at up to one per track. The clock pin of the
 snoop unit is fixed at the middle of the lower edge, and no other pin is
-placed within 2 um of it (``syn/pnr/snoop_pins.tcl``).
+placed within 2 um of it (``syn/pnr/snoop_pins.tcl``). The clock pin of the
+buffers unit is fixed in the same way (``syn/pnr/buffer_pins.tcl``). Its
+clock tree is built from BUFx12f with at most two sinks per buffer
+(``syn/pnr/buffer_cts.tcl``), and its hold repair may use the HB4xp67 delay
+cell, which the platform otherwise excludes.
 
 Each unit is laid out alone, so the paths between units are covered only by
 the port budgets of section 2. The register-file macro has one timing model,
@@ -108,11 +112,20 @@ after the clock port (clock-tree synthesis of the merge and control units in
 ``make pnr``), and a flop adds 34 to 45 ps from clock to output, so a flop
 output meets the 120 ps with little or no buffering. At the WC corner the
 same trees take about 150 to 180 ps, so receivers are given hold buffers
-mainly for that corner, where the budget is pessimistic. The register-file
-macro has a 50 ps hold time, so every macro input bit of the buffers unit
-needs hold buffers. This takes more buffers than the flow's hold repair
-allows by default (one for every five instances), so the layout lifts that
-limit to one buffer per instance (``syn/pnr/hold_repair.tcl``).
+mainly for that corner, where the budget is pessimistic.
+
+The register-file macro has a 50 ps hold time at both corners, and the
+macros of the buffers unit are spread over its whole die, so their clock
+pins are reached late. Most macro input bits therefore need hold buffers.
+With the flow's default of up to 15 sinks per clock buffer, one buffer drove
+as many as 12 macro clock pins over long wires, and the worst hold slack at
+the macro inputs was -493 ps before repair. With the clock tree of
+section 1 it is -166 ps, and hold repair closes it with about 3,200 cells,
+nearly all HB4xp67 (``make pnr``, clock-tree synthesis log). One HB4xp67
+gives two to three times the delay of a BUFx2 at either corner. The repair
+still takes more buffers than the flow's hold repair allows by default (one
+for every five instances), so the layout lifts that limit to one buffer per
+instance (``syn/pnr/hold_repair.tcl``).
 
 The constraints of the full-size top (``syn/constraints.sdc``) give its ports
 the same hold budget.

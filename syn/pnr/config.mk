@@ -111,6 +111,19 @@ export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export PRE_CTS_TCL          = $(AGL_ROOT)/syn/pnr/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(AGL_ROOT)/syn/pnr/hold_repair.tcl
 
+# The macros of the buffers unit have a 50 ps hold time and sit at the end of
+# a clock tree spread over the whole die, so their inputs need up to about
+# 170 ps of hold delay. The tree is kept short with a central clock pin, two
+# sinks per buffer and BUFx12f, which is faster than BUFx24 at these loads.
+# Hold repair may use HB4xp67, which gives two to three times the delay of
+# BUFx2 per cell.
+ifeq ($(AGL_UNIT),agl_line_buffer)
+  export IO_CONSTRAINTS    = $(AGL_ROOT)/syn/pnr/buffer_pins.tcl
+  export PRE_CTS_TCL       = $(AGL_ROOT)/syn/pnr/buffer_cts.tcl
+  export CTS_BUF_LIST      = BUFx12f_ASAP7_75t_R
+  export AGL_HOLD_CELLS    = HB4xp67_ASAP7_75t_R
+endif
+
 # The snoop unit's clock pin landed one track from two line bus pins, and the
 # router could not clear the M5 spacing faults between them. Its clock pin is
 # fixed alone in a cleared stretch of the lower edge.
