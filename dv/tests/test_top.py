@@ -347,7 +347,7 @@ def run(module, testcase, build_name, seed):
 def failure(results, testcase):
     """Reason the run failed, or None when it passed."""
     if not results.exists():
-        return f"{testcase}: the simulation left no results file"
+        return f"{testcase}: the simulation left no results file, see {results.parent / 'sim.log'}"
     tree = ElementTree.parse(results)
     cases = [case for case in tree.iter("testcase") if case.get("name", "").endswith(testcase)]
     if not cases:
