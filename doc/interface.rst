@@ -872,9 +872,9 @@ two retried requests of equal age                 the write is reissued first, o
 8.1 Error cases
 ---------------
 
-Each error sets its sticky bit in ERR_STATUS and pushes an entry into the
-8-entry error log. A full log drops the entry and sets the overflow bit. The
-cases are listed below.
+Each error with a log type sets its sticky bit in ERR_STATUS and pushes an
+entry into the 8-entry error log. A full log drops the entry and sets the
+overflow bit. The cases are listed below.
 
 ========================================= ============================================= =============================== ===========
 Event                                     Line outcome                                  AXI response                    Log type
