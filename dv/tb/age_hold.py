@@ -108,20 +108,7 @@ class AgeHoldModel:
 
         # Lanes are seen where the home samples and drives them
         env.watchers.append(self.sample)
-        capture = home._capture
-        put = home._put
-
-        def captured(link, lane):
-            msg = capture(link, lane)
-            self._bridge_message(lane, msg)
-            return msg
-
-        def driven(lane, msg):
-            put(lane, msg)
-            self._home_message(lane, msg)
-
-        home._capture = captured
-        home._put = driven
+        home.tap(self._bridge_message, self._home_message)
 
     def fail(self, message):
         message = f"age hold: {message}"

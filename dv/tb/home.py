@@ -994,6 +994,23 @@ class HomeNode(HomeCore):
     def _put(self, lane, msg):
         HomeCore._emit(self, self.link, lane, msg)
 
+    def tap(self, on_bridge, on_home):
+        """Show every message where the home samples or drives its lane."""
+        capture = self._capture
+        put = self._put
+
+        def captured(link, lane):
+            msg = capture(link, lane)
+            on_bridge(lane, msg)
+            return msg
+
+        def driven(lane, msg):
+            put(lane, msg)
+            on_home(lane, msg)
+
+        self._capture = captured
+        self._put = driven
+
     def _emit(self, link, lane, msg):
         self._put(lane, msg)
 

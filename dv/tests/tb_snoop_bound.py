@@ -176,20 +176,7 @@ class SnoopBound:
         self.record_lines = {}
 
         env.watchers.append(self._sample)
-        capture = home._capture
-        put = home._put
-
-        def captured(link, lane):
-            msg = capture(link, lane)
-            self._bridge_message(lane, msg)
-            return msg
-
-        def driven(lane, msg):
-            put(lane, msg)
-            self._home_message(lane, msg)
-
-        home._capture = captured
-        home._put = driven
+        home.tap(self._bridge_message, self._home_message)
 
     def name(self, line):
         label = self.names.get(line)
