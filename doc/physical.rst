@@ -137,9 +137,8 @@ the same hold budget.
 of input and output buses joined without a register, and the worst setup slack
 before placement at the slow corner under the budgets of section 2. The
 figures listed below are from revision bdbac70. The snoop, read and fabric
-units have gained the pending age logic since, and ``make pnr-synth`` has not
-been run on them again. Their placed cell counts at the release RTL are given
-in section 4.
+units have changed since, and ``make pnr-synth`` has not been run on them
+again. Their final cell counts at the current RTL are given in section 4.
 
 ========= ==================== ===================== ============ ============= ============= ==================
 Unit      Module               Cells                 Port bits in Port bits out Through pairs Worst slack (ps)
@@ -157,102 +156,68 @@ buffers   ``agl_line_buffer``  1,309 with 19 macros  1,929        1,217         
 4. Layout Results
 =================
 
-Every layout listed in this section was made under an earlier hold budget,
-which credited each input with a change 130 ps after the edge and let each
-output change 130 ps before it, with no hold uncertainty. That budget checked
-hold on neither side of a net between units. Under it, ``make pnr`` passed
-for the front end, ordering, fabric, merge, control and snoop units, and the
-read and buffers units did not finish detailed routing in any attempt. No
-unit has yet been laid out under the budgets of section 2.2, so ``make pnr``
-has not passed for any unit under the present constraints.
+Every unit was laid out under the budgets of section 2 from the revisions of
+section 4.3. ``make pnr`` passes for seven units. The front end did not
+finish (section 4.2), so ``make pnr`` has not passed for the whole block.
 
-4.1 Units that passed
----------------------
+4.1 Units that pass
+-------------------
 
-Every figure of the units that passed comes from ``make pnr``, its report check
-and the flow's logs. The placed cell count includes tap cells and the final
-count does not. Slack is the worst over all endpoints, in ps, and memory is
-the peak of one flow step. The attempt count takes in every run of the unit
-under the layout configuration, and for most units the first of these used
-half-cycle budgets on every port. The results are listed below.
+Every figure of the units that pass comes from ``make pnr``, its report check
+and the flow's logs. The cell count is the final count without tap cells, the
+hold cells are those inserted by hold repair after clock-tree synthesis,
+slack is the worst over all endpoints in ps, time is the sum of the flow
+steps, and memory is the peak of one flow step. Each ran on two threads
+(merge and control on one) on a machine with eight cores and 23 GiB shared
+with other runs. The results are listed below.
 
-========= ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
-Unit      Attempts Die (um)     Cells placed Cells final Unrouted DRC WC setup WC hold BC setup BC hold Time (min) Memory (GB)  Threads
-========= ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
-front end 3        82.8 x 82.8  20,392       21,569      0        0   +121.6   +37.9   +511.8   +37.6   135        6.7          2
-ordering  2        48.0 x 48.0  6,486        6,289       0        0   +71.9    +26.6   +232.7   +29.9   80         2.8          2
-fabric    3        71.3 x 71.3  15,988       17,572      0        0   +204.4   +33.4   +427.4   +33.5   104        5.5          2
-merge     2        40.3 x 40.3  4,749        4,540       0        0   +223.1   +22.1   +382.9   +40.5   75         1.9          1
-control   2        42.4 x 42.4  5,287        5,139       0        0   +187.8   +14.5   +256.4   +34.2   85         2.0          1
-snoop     3        81.4 x 81.4  19,886       19,778      0        0   +29.6    +19.1   +156.5   +26.6   95         6.7          2
-========= ======== ============ ============ =========== ======== === ======== ======= ======== ======= ========== ============ =======
+========= ============== =========== ========== ======== === ======== ======= ======== ======= ========== ===========
+Unit      Die (um)       Cells final Hold cells Unrouted DRC WC setup WC hold BC setup BC hold Time (min) Memory (GB)
+========= ============== =========== ========== ======== === ======== ======= ======== ======= ========== ===========
+merge     40.3 x 40.3    5,586       1,049      0        0   +220.8   +17.3   +382.1   +4.9    35         2.0
+control   42.4 x 42.4    5,451       329        0        0   +142.6   +9.6    +234.6   +6.2    43         3.6
+ordering  48.0 x 48.0    7,373       1,085      0        0   +72.1    +10.3   +232.5   +0.4    36         2.9
+buffers   136.8 x 136.8  8,944       3,182      0        0   +196.9   +33.6   +304.6   +21.1   27         7.0
+fabric    71.3 x 71.3    20,312      4,597      0        0   +201.6   +32.1   +426.1   +13.1   52         5.8
+read      95.8 x 95.8    31,981      6,686      0        0   +403.1   +19.9   +654.2   +0.4    87         9.1
+snoop     84.5 x 84.5    21,536      279        0        0   +25.9    +17.3   +165.1   +11.9   67         7.3
+========= ============== =========== ========== ======== === ======== ======= ======== ======= ========== ===========
 
-The ordering, merge and control units failed setup on their input-to-output
-paths under half-cycle budgets, and passed with the setup budgets of
-section 2.1. The front end passed on its third attempt, the first under these
-budgets to reach the end of detailed routing.
-
-The snoop unit passed on its third attempt. Its second attempt routed
-every net and met setup and hold at both corners (WC setup +30.8 ps, WC
-hold +30.0 ps, BC setup +143.5 ps, BC hold +23.1 ps), but left two M5 metal
-spacing violations at the lower die edge. They lay between the ``clk_i`` pin
-and the ``line_i[29]`` and ``line_i[30]`` pins, which the pin placer had put
-one track to either side of it, and the router could not clear them in its
-stubborn-tile passes. For the third attempt the clock pin was fixed alone at
-the middle of the lower edge (section 1), with its nearest pins 2.0 um away.
-The router then ended its seventh pass with no violation. The first attempt
-was stopped by hand with 6,368 violations after the first router pass.
+The buffers unit takes its hold cells at the macro data pins (section 2.2).
 
 The worst setup path of the snoop unit runs from the query register to
 ``snp_query_valid_o``, whose query compare must end by the 0.22 point of the
-cycle. After global routing it had +18.2 ps in the first attempt, +2.0 ps in
-the second, whose RTL adds the pending age tree, and +1.5 ps in the third.
-After detailed routing it had +30.8 ps in the second attempt and +29.6 ps in
-the third.
+cycle, and leaves +25.9 ps at WC. The router of the snoop unit ended its
+fifth pass with no violation (7,083, 1,049, 728, 4 and 0 after each pass),
+with its clock pin fixed as section 1 gives.
 
-4.2 Units that did not pass
----------------------------
+4.2 Units that do not pass
+--------------------------
 
-The other two units are listed below. Each ran on two threads. Setup slack
-is at the WC corner after global routing, the violation count is the router's
-count after its last finished pass, and the report check was not run.
-
-========= ======== ============== ===================== ======== ======= ======== ======= ========== =========== ===========================================================================================
-Unit      Attempts Die (um)       Cells placed          WC setup WC hold BC setup BC hold Violations Memory (GB) State at the end of the last attempt
-========= ======== ============== ===================== ======== ======= ======== ======= ========== =========== ===========================================================================================
-read      2        about 95.6     25,412                +525.7                              6,104      6.0         in the second router pass when the work ended, after 110 min of detailed routing
-buffers   5        136.8 x 136.8  20,715 with tap cells +182.9                              1,130      7.0         stopped by the kernel for lack of memory in the second router pass, after 86 min of detailed routing
-========= ======== ============== ===================== ======== ======= ======== ======= ========== =========== ===========================================================================================
-
-In the first attempt of the read engine, detailed routing had 337 violations
-left after its second pass when that work ended. In the second, the router
-was paused for an hour to keep the machine's memory for the other units.
-
-The buffers unit needed four runs to get past global routing. The first, on an
-earlier revision, ended in clock-tree synthesis, where hold repair at the
-macro data pins reached the buffer limit of the flow. Its port delays were
-then measured from the clock at a macro, with which 125 to 290 hold buffers
-were enough. Its global route then overflowed beside the macros at 40%
-utilization (104 gcell overflows) and at 30% (178). With 30% and 4 um
-channels around the macros it completes. Its fourth run was still in
-detailed routing when that work ended, and the fifth was stopped by the
-kernel while four other units routed beside it.
+The front end has no result under the budgets of section 2.2. Its first run
+reached the third detailed-routing pass with 202 violations left and was
+stopped by the kernel for lack of memory, while three other units routed
+beside it and a test run compiled. Its second run was stopped by hand in
+detailed routing to give the snoop and read routes its memory. A third run
+was started from the same revision, and its result is not recorded here.
+Under the earlier hold budget, which checked hold on neither side of a net
+between units, the front end passed with +121.6 ps WC setup and +37.6 ps BC
+hold.
 
 4.3 Revisions
 -------------
 
-The front end, read, fabric and buffers units were laid out from revision
-97c75b8, whose RTL is the release RTL. The ordering, merge and control units
-were laid out from revision 5b226f7, and their RTL is unchanged since. The
-buffers were first given their floorplan at revision 765f307. The first two
-attempts of the snoop unit were laid out from revision 97c75b8. Its third was
-laid out from revision f8ab17d, whose RTL and layout scripts are those of
-97c75b8, with the clock pin placement of section 1 added.
+The merge, control and ordering units were laid out from the flow of revision
+0a37bc4, the buffers unit from 5aa2a20 with the settings of revision 74b8a22,
+the read engine and fabric from 5aa2a20, and the snoop unit and the third
+front-end run from 271ee21. The RTL of each unit at its revision is the RTL of
+the current revision, and so are the constraints and flow settings that apply
+to it.
 
 5. Memory and Run Time
 ======================
 
-A unit of about 20,000 cells needs 6 to 7 GB in detailed routing, so a
-machine with 24 GiB holds three such runs at a time beside the test builds.
-Four routes and a synthesis beside them ran out of memory. Each run takes
-one and a half to three hours on two threads at a load average of 8 to 19.
+A unit of 20,000 to 30,000 cells needs 6 to 9 GB in detailed routing, so a
+machine with 23 GiB holds two such routes at a time beside a test run. Three
+routes, a synthesis and a test run beside them ran out of memory. With eight
+cores each unit took half an hour to an hour and a half.

@@ -98,7 +98,7 @@ The IOMMU figures are listed below. Each performance run uses the full-size buil
 | Reads in 4 KiB bursts on 16 IDs, each to a new page, the same tables (target at least 0.85 lines per cycle) | 0.989 lines per cycle, 20,480 lines in 320 bursts, 1.00 walk read per burst (`test_nested_read_bursts`) | `make test` | 17acf14 |
 | Cold nested walk with two four-level stages (target within 25 table reads, each adding at most 8 cycles) | 25 table reads, but up to 10 cycles added for the first read, so the target is missed (`test_cold_nested_walk`, a known issue) | `make test` | 17acf14 |
 | Bridge targets with the IOMMU in front on IOTLB hits (writes at least 0.9, reads at least 0.85 lines per cycle) | writes 0.995 and reads 0.994 lines per cycle, 20,480 lines each (`test_write_throughput_through_iommu`, `test_read_throughput_through_iommu`) | `make test` | 17acf14 |
-| Tests | 435 cases of both blocks: 434 passed and the known issue `test_cold_nested_walk` failed, in 9.1 minutes on 6 workers. The IOMMU's share is 65 top-level cases, 66 walker and response unit bench cases, 10 system cases and 74 tests of the reference model | `make test` | 17acf14 |
+| Tests | 452 cases of both blocks: 451 passed and the known issue `test_cold_nested_walk` failed, in 8.3 minutes on 4 workers. The IOMMU's share is 65 top-level cases, 66 walker and response unit bench cases, 10 system cases and 74 tests of the reference model | `make test` | 0f0f599 |
 | Lint and elaboration of the full and reduced builds | clean | `make lint`, `make elab` | 17acf14 |
 | Full-size synthesis (no negative setup slack at 2.604 ns) | 304,836 cells, 41,816 um2, 42,307 flops, no macros, worst setup slack on flop D pins before placement at the slow corner +706.2 ps (AR queue). Per unit: AW queue +755.5, AR queue +706.2, IOTLB +954.6, walker +1,011.2, walk caches +975.3, write data router +1,130.1, response unit +820.3, control +913.7 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,332.9 ps. Mapped in 24 minutes with the speed script | `make synth-iommu` | bebaed7 |
 | Invalidation model | both configurations pass with every cover point reached: one write and two reads 1,058,810 states in 150 s, two writes and one read 1,056,904 states in 131 s | `make model MODEL_RUNS=iommu_inv.m` | 2de89bf, run before a three-line comment of that revision was added |
@@ -165,29 +165,29 @@ Most top-level tests run at reduced sizes (32 write and read trackers, 64 record
 
 ## Measured results
 
-The results are listed below. The revision is the commit measured. The RTL of revision 97c75b8 is the release RTL, and later commits change only documents, tests and models. The age matrix figure comes from an earlier revision, and only the assertions of that module have changed since. The performance runs use the full-size default build, cover at least 20,000 lines each and assert their targets.
+The results are listed below. The revision is the commit measured. The RTL of the bridge last changed at revision 271ee21 (snoop answer bound and timeouts) and 5aa2a20 (reissue order), and later commits change only documents, tests, models and the flow. A row measured on an earlier revision (the reduced synthesis, the regression, the protocol models and the age matrix) predates those changes to the snoop unit and the read trackers. The performance runs use the full-size default build, cover at least 20,000 lines each and assert their targets.
 
 | Check or target | Result | Make target | Revision |
 |---|---|---|---|
-| Strict full-line writes, one ID, 4 KiB bursts, 80-cycle grants, no snoops (target at least 0.9 lines per cycle) | 0.995 lines per cycle, 20,480 lines (`test_write_throughput`) | `make test` | 2eb003d |
-| Reads on 16 IDs, 100-cycle data latency (target at least 0.85 lines per cycle) | 0.994 lines per cycle, 20,480 lines (`test_read_throughput`) | `make test` | 2eb003d |
-| 50/50 mix, 1 to 64 full lines per transfer (target at least 1.2 lines per cycle, no snoop over 24 cycles) | 1.877 lines per cycle, 20,523 lines, 6.7% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_bursts`) | `make test` | 2eb003d |
-| 50/50 mix, single-line transfers (same target) | 1.853 lines per cycle, 20,480 lines, 7.0% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single`) | `make test` | 2eb003d |
-| 50/50 mix, single-line transfers, 150-cycle `COMP` for the B-slot budget (same target) | 1.852 lines per cycle, 20,480 lines, 7.1% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`) | `make test` | 2eb003d |
-| Lint and elaboration of the three builds | clean | `make lint`, `make elab` | 2eb003d |
-| Test cases | all 220 passed in 10.1 minutes on 3 workers | `make test` | 2eb003d |
-| Coverage (target 90% of lines and of branches, every cover point hit) | 179 runs merged: 98.9% of lines (2,045 of 2,067) and 99.2% of branches (599 of 604) of `rtl/`, with 191 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 2eb003d |
-| Proofs | all 13 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded: one live grant per line in a four-record snoop unit to depth 16, and every decided snoop answered within 9 cycles on the decision stage to depth 13 | `make formal` | 2eb003d |
-| Mutants (30 faults, at most two waived) | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test | `make mutants` | 2eb003d |
-| CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME and JOBS=3 passed in 72 minutes, beside three unit layouts and the model, synthesis and netlist runs, at a load average of 8 to 15 on eight cores, so its time says little about the aim | `.ci/run` | 2eb003d |
+| Strict full-line writes, one ID, 4 KiB bursts, 80-cycle grants, no snoops (target at least 0.9 lines per cycle) | 0.995 lines per cycle, 20,480 lines (`test_write_throughput`) | `make test` | 0f0f599 |
+| Reads on 16 IDs, 100-cycle data latency (target at least 0.85 lines per cycle) | 0.994 lines per cycle, 20,480 lines (`test_read_throughput`) | `make test` | 0f0f599 |
+| 50/50 mix, 1 to 64 full lines per transfer (target at least 1.2 lines per cycle, no snoop over 24 cycles) | 1.877 lines per cycle, 20,523 lines, 6.7% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_bursts`) | `make test` | 0f0f599 |
+| 50/50 mix, single-line transfers (same target) | 1.853 lines per cycle, 20,480 lines, 7.0% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single`) | `make test` | 0f0f599 |
+| 50/50 mix, single-line transfers, 150-cycle `COMP` for the B-slot budget (same target) | 1.852 lines per cycle, 20,480 lines, 7.1% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`) | `make test` | 0f0f599 |
+| Lint and elaboration of the three builds | clean | `make lint`, `make elab` | 0f0f599 |
+| Test cases | 452 cases of both blocks: 451 passed and the IOMMU's known issue `test_cold_nested_walk` failed, in 8.3 minutes on 4 workers beside two unit layouts and a synthesis | `make test` | 0f0f599 |
+| Coverage (target 90% of lines and of branches, every cover point hit) | 193 runs merged: 98.9% of lines (2,061 of 2,083) and 99.2% of branches (613 of 618) of `rtl/`, with 238 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.2% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 0f0f599 |
+| Proofs | all 14 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). By k-induction (yices): every snoop answered within 16 cycles of its arrival on SNP, on the decision stage with the snoop FIFO and its input register, twelve admitted snoops and forced commits in every cycle, assuming that every forced or busy owner retires within 8 cycles of its decision, with a cover run that reaches a 15-cycle answer. Bounded: one live grant per line in a four-record snoop unit to depth 16 | `make formal` | 0f0f599 |
+| Mutants (30 faults, at most two waived) | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test | `make mutants` | 0f0f599 |
+| CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME and JOBS=4 passed in 48 minutes, beside two to three unit layouts, a synthesis and a netlist run on eight cores, so its time says little about the aim | `.ci/run` | 0f0f599 |
 | Protocol models | all twenty configurations pass, each with every enabled cover point reached and under the five-minute limit: snoop 130,007 states in 24 s, retry 1,343,434 in 246 s, fault 1,024,261 in 154 s, two-window containment 632,457 in 100 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 20 s, faulted partial write 48,526 in 5 s, two reads across two clears 1,222,740 in 92 s, read with a faulted partial write 1,008,887 in 79 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 42 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 91 s, poisoned `READ_DATA` 312,966 in 28 s, phantom read with `ERROR` and a clear 1,575,810 in 141 s, `COMP` with error 1,007,202 in 124 s, two reads of the last line 313,085 in 25 s, phantom read with a timeout and a clear 2,283,882 in 184 s, three windows with a relaxed write 1,667,077 in 158 s, pipeline model 42,352 in 2 s. One run of the target, 91 minutes in all with the verifier builds, at a load average of 8 to 19 beside the layouts | `make model` | 843ed1e |
 | Deliberate model bugs | all ten deliberate test bugs of the Interface Specification, section 12.5 (five read-gate bugs and one bug for each of the five newest configurations, each applied to a copy of the model) are caught, each with a counterexample of 6 to 25 steps. 23 minutes in all | `make model-faulty` | 843ed1e |
 | Regression (every run passes) | 600 runs of `test_random_mixed`, `test_phantom_dirty_lines_random`, `test_fault_mix` and `test_fault_mix_dense` on seeds 1001 to 1050 and the three reduced builds all passed, in 59.7 minutes on 3 workers beside five unit layouts and a synthesis | `make regress` | 97c75b8 |
-| Full-size synthesis (no negative setup slack at 2.604 ns) | 916,916 cells, 117,931 um2 with 19 macros, 99,982 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +744.0 ps (control). Per unit: front end +961.6, ordering +849.2, snoop +1,022.1, read +1,035.3, fabric +1,205.3, merge +1,269.2, buffers +1,547.4, control +744.0 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,421.8 ps. Read in 1 minute, mapped in 55 minutes with the area script beside five unit layouts, 2.5 GB peak | `make synth` | 97c75b8 |
+| Full-size synthesis (no negative setup slack at 2.604 ns, no failing endpoint, every output from a flop, each checked by the target) | 942,984 cells, 121,446 um2 with 19 macros, 103,639 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +744.0 ps (control). Per unit: front end +961.6, ordering +790.6, snoop +1,092.9, read +1,035.2, fabric +1,205.3, merge +1,233.0, buffers +1,547.4, control +744.0 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,421.8 ps. Mapped in 18 minutes with the area script beside unit layouts and a test run, 2.6 GB peak | `make synth` | 0f0f599 |
 | Reduced synthesis (32/32/64/64/32 sizes, speed script) | 225,703 cells, 35,010 um2 with 19 macros, 31,886 flops, worst setup slack +736.1 ps (ordering). Per unit: front end +1,058.2, ordering +736.1, snoop +1,283.5, read +940.8, fabric +1,159.8, merge +1,461.0, buffers +1,712.0, control +918.4 ps. No data endpoint fails and every output is driven by a flop. 14 minutes in all | `make synth-reduced` | 26ed841 |
 | Age matrix alone at 128 entries | 98,300 cells and 8,128 flops, against 180,989 cells and 16,384 flops before the single-triangle rework | `make age-area` | b1762d1, and 976fe15 before it |
-| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC) | the front end (21,569 cells), ordering (6,289), fabric (17,572), merge (4,540), control (5,139) and snoop (19,778) units pass, with worst WC setup +29.6 ps and worst hold +14.5 ps. The read engine (+525.7 ps WC setup after global routing) and the buffers (+182.9 ps) did not finish detailed routing, so `make pnr` has not passed for the whole block. Details are in the Physical Layout document, section 4 | `make pnr` | 97c75b8, ordering, merge and control 5b226f7 with the same RTL, snoop f8ab17d (same RTL) with its clock pin placement added |
-| Netlist simulation | netlist of the top at the layout sizes (87,834 cells) in Icarus: started from unknown state, all 17 control outputs are known in every one of 205 sampled cycles from the fourth reset cycle on, and `test_incr_full_lines` (91 s) and `test_read_behind_strict_write` (180 s) pass through the home and reference models. 12 minutes in all | `make gls` | 6c64c79 |
+| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC, hold checked on both sides of every net between units) | the merge (5,586 cells), control (5,451), ordering (7,373), buffers (8,944 with 19 macros), fabric (20,312), read (31,981) and snoop (21,536) units pass, with worst WC setup +25.9 ps (snoop) and worst hold +0.4 ps (ordering and read, BC). The front end has no result under these budgets (its first run was stopped by the kernel for lack of memory in its third router pass with 202 violations, and its second by hand), so `make pnr` has not passed for the whole block. Details are in the Physical Layout document, section 4 | `make pnr` | merge, control and ordering 0a37bc4, buffers 74b8a22 (same RTL as 5aa2a20), read and fabric 5aa2a20, snoop and front end 271ee21, each with the RTL and flow settings of the current revision |
+| Netlist simulation | netlist of the top at the layout sizes (88,857 cells) in Icarus: started from unknown state, all 17 control outputs are known in every one of 205 sampled cycles from the fourth reset cycle on, and `test_incr_full_lines` (43 s) and `test_read_behind_strict_write` (117 s) pass through the home and reference models. About 7 minutes in all | `make gls` | 0f0f599 |
 
 ## Known issues
 
@@ -195,14 +195,15 @@ Each entry below is a failing test, a missed target, an unmet check or a known w
 
 | Item | Reason |
 |---|---|
-| merge window not reachable at the ports | A snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 of the fabric protocol (Interface Specification, section 3.5) no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the unit tests and proof of the ordering engine, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof does not model. |
-| CI time | `.ci/run` on a fresh clone of 17acf14 with an empty HOME passed in 47 minutes, pinned to six of this machine's eight cores while a second run of the same clone was pinned to the other two. That two-core run finished lint, elaboration, the proofs and the tests (434 passed and the one known issue, 21 minutes of tests) in its first 49 minutes and was still in its mutant runs when the work stopped, so the two-hour limit on a two-core machine is not shown to be met, and the half-hour aim is missed. |
+| merge window not reachable at the ports | A snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 of the fabric protocol (Interface Specification, section 3.5) no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the unit tests and proof of the ordering engine, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof covers only through its assumption that every forced or busy owner retires within 8 cycles of the decision. |
+| CI time | `.ci/run` on a fresh clone of 0f0f599 with an empty HOME and JOBS=4 passed in 48 minutes beside unit layouts and a synthesis on eight cores. The two-hour limit on a two-core machine was not measured, and the half-hour aim is missed. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
-| equal ages in the reissue order | Section 3.7 of the Interface Specification reissues a write before a read of the same age. The age hold tests accept equal ages in either order, and no test checks the write-first rule. |
-| layout | `make pnr` has not passed for two units after two or more attempts each. The read engine (second attempt, +525.7 ps WC setup after global routing, 6,104 violations after the first router pass) and the buffers (fifth attempt, +182.9 ps, 1,130 violations, stopped by the kernel for lack of memory) did not finish detailed routing. Each unit is laid out alone, so paths between units are covered only by the port budgets, and the register-file macro has one timing model, which is used at both corners. |
+| timeout test limits | The timeout tests check the error log only up to its eight entries and the overflow bit in each round, so a line beyond the eighth is checked through its response alone. They allow 10 cycles between a request at the port and the start of its wait, test no timed-out retried read, and change TIMEOUT only while the bridge is idle. |
+| reissue order checks | The reissue order tests judge each credited request against the requests retried at least 16 cycles before its `CRD_GRANT`, not against the take-up edge of section 3.5, rule 6 of the Interface Specification, so a pick that is late by fewer than 16 cycles passes. REQ.W and REQ.R are not ordered against each other, so a credited write and a credited read that could have answered their credit grants in either order are accepted in either order. The write-first rule for equal ages (section 3.7) is checked only with one credit grant outstanding at a time (`test_reissue_order_equal_ages`). |
+| layout | `make pnr` has not passed for the front end under the hold budgets that check both sides of every net between units: one run was stopped by the kernel for lack of memory in its third router pass with 202 violations, another by hand to free memory, and a third had not finished when this was written. Under the earlier budget it passed with +121.6 ps WC setup.Each unit is laid out alone, so paths between units are covered only by the port budgets. The hold budget assumes that the assembled block brings the clock to the clock ports of two units that share a net within 40 ps of each other, which no run checks. One SDC serves both corners, so WC hold is timed against the 100 ps arrival and costs up to 6,686 hold cells in a unit (read). The register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
-| snoop and reorder buffer proofs | One live grant per line and the snoop answer bound are proved only to depths 16 and 13 (unbounded runs did not finish in 20 and 10 minutes), and the delivery bound of the reorder buffer only at two trackers. A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states that the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
+| snoop and reorder buffer proofs | One live grant per line is proved only to depth 16 (an unbounded run did not finish in 20 minutes), and the delivery bound of the reorder buffer only at two trackers. The snoop answer bound is proved by k-induction on the decision stage with the snoop FIFO and its input register, under the assumption that the ordering engine retires every forced or busy owner within 8 cycles of the decision. That assumption is reasoned, not proved: the ordering engine picks forced commits by fixed priority, so two forced commits pending together could in principle keep one waiting longer. A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states that the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | A merge done that arrives after a drop is outside the environment of the ordering proof (the merge engine excludes it, and simulation checks it). The ordering proof and unit bench query only trackers that hold or receive a grant, while the snoop unit also queries a tracker whose record was still requesting at the lookup (force and drop stay low and the answer is `RELEASED`), which is reasoned, not proved. |
-| protocol model gaps | No model configuration checks a phantom agent together with a read and a partial write or a second clear, or with two reads, a third window together with partial or second-bridge writes, two reads of the last line together with second-bridge writes, or a `COMP` with error together with a phantom agent, `ERROR`, a clear or a second read (Interface Specification, section 12.1). The model has no R or B channel, so RRESP and BRESP are not checked there. Once any fault has occurred, no model property requires that a line outside every window and without a fault of its own still commits, and a deliberate bug of that kind passes msg_threerlx (section 12.5). |
+| protocol model gaps | No model configuration checks a phantom agent together with a read and a partial write or a second clear, or with two reads, a third window together with partial or second-bridge writes, two reads of the last line together with second-bridge writes, or a `COMP` with error together with a phantom agent, `ERROR`, a clear or a second read (Interface Specification, section 12.1). The model has no R or B channel, so RRESP and BRESP are not checked there. The model gives up the reissue of a failed or timed-out retried line, where the bridge spends it (section 12.1), so that path is checked only in simulation. Once any fault has occurred, no model property requires that a line outside every window and without a fault of its own still commits, and a deliberate bug of that kind passes msg_threerlx (section 12.5). |
 | full-size mapping script | With the speed script of the flow, a full-size run spent over half an hour in ABC on four units and was stopped, so `make synth` uses the area script. |
 | reset at time zero in simulation | A flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock. The testbench checks outputs from the second edge. |
