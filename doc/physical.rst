@@ -157,13 +157,12 @@ buffers   ``agl_line_buffer``  1,309 with 19 macros  1,929        1,217         
 =================
 
 Every unit was laid out under the budgets of section 2 from the revisions of
-section 4.3. ``make pnr`` passes for seven units. The front end did not
-finish (section 4.2), so ``make pnr`` has not passed for the whole block.
+section 4.3, and ``make pnr`` passes for all eight.
 
-4.1 Units that pass
--------------------
+4.1 Results
+-----------
 
-Every figure of the units that pass comes from ``make pnr``, its report check
+Every figure comes from ``make pnr``, its report check
 and the flow's logs. The cell count is the final count without tap cells, the
 hold cells are those inserted by hold repair after clock-tree synthesis,
 slack is the worst over all endpoints in ps, time is the sum of the flow
@@ -174,6 +173,7 @@ with other runs. The results are listed below.
 ========= ============== =========== ========== ======== === ======== ======= ======== ======= ========== ===========
 Unit      Die (um)       Cells final Hold cells Unrouted DRC WC setup WC hold BC setup BC hold Time (min) Memory (GB)
 ========= ============== =========== ========== ======== === ======== ======= ======== ======= ========== ===========
+front end 82.8 x 82.8    22,973      2,886      0        0   +49.5    +39.6   +477.2   +17.4   43         6.8
 merge     40.3 x 40.3    5,586       1,049      0        0   +220.8   +17.3   +382.1   +4.9    35         2.0
 control   42.4 x 42.4    5,451       329        0        0   +142.6   +9.6    +234.6   +6.2    43         3.6
 ordering  48.0 x 48.0    7,373       1,085      0        0   +72.1    +10.3   +232.5   +0.4    36         2.9
@@ -191,26 +191,24 @@ cycle, and leaves +25.9 ps at WC. The router of the snoop unit ended its
 fifth pass with no violation (7,083, 1,049, 728, 4 and 0 after each pass),
 with its clock pin fixed as section 1 gives.
 
-4.2 Units that do not pass
---------------------------
+4.2 Runs that did not finish
+----------------------------
 
-The front end has no result under the budgets of section 2.2. Its first run
-reached the third detailed-routing pass with 202 violations left and was
-stopped by the kernel for lack of memory, while three other units routed
-beside it and a test run compiled. Its second run was stopped by hand in
-detailed routing to give the snoop and read routes its memory. A third run
-was started from the same revision, and its result is not recorded here.
-Under the earlier hold budget, which checked hold on neither side of a net
-between units, the front end passed with +121.6 ps WC setup and +37.6 ps BC
-hold.
+Two earlier runs of the front end from the same revision did not finish.
+The first reached the third detailed-routing pass with 202 violations left
+and was stopped by the kernel for lack of memory, while three other units
+routed beside it and a test run compiled. The second was stopped by hand in
+detailed routing to give the snoop and read routes its memory. The third,
+listed above, ended its fourth router pass with no violation (4,753, 461,
+339, 22 and 0 after each pass).
 
 4.3 Revisions
 -------------
 
 The merge, control and ordering units were laid out from the flow of revision
 0a37bc4, the buffers unit from 5aa2a20 with the settings of revision 74b8a22,
-the read engine and fabric from 5aa2a20, and the snoop unit and the third
-front-end run from 271ee21. The RTL of each unit at its revision is the RTL of
+the read engine and fabric from 5aa2a20, and the snoop unit and the
+front end from 271ee21. The RTL of each unit at its revision is the RTL of
 the current revision, and so are the constraints and flow settings that apply
 to it.
 

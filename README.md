@@ -186,7 +186,7 @@ The results are listed below. The revision is the commit measured. The RTL of th
 | Full-size synthesis (no negative setup slack at 2.604 ns, no failing endpoint, every output from a flop, each checked by the target) | 942,984 cells, 121,446 um2 with 19 macros, 103,639 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +744.0 ps (control). Per unit: front end +961.6, ordering +790.6, snoop +1,092.9, read +1,035.2, fabric +1,205.3, merge +1,233.0, buffers +1,547.4, control +744.0 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,421.8 ps. Mapped in 18 minutes with the area script beside unit layouts and a test run, 2.6 GB peak | `make synth` | 0f0f599 |
 | Reduced synthesis (32/32/64/64/32 sizes, speed script) | 225,703 cells, 35,010 um2 with 19 macros, 31,886 flops, worst setup slack +736.1 ps (ordering). Per unit: front end +1,058.2, ordering +736.1, snoop +1,283.5, read +940.8, fabric +1,159.8, merge +1,461.0, buffers +1,712.0, control +918.4 ps. No data endpoint fails and every output is driven by a flop. 14 minutes in all | `make synth-reduced` | 26ed841 |
 | Age matrix alone at 128 entries | 98,300 cells and 8,128 flops, against 180,989 cells and 16,384 flops before the single-triangle rework | `make age-area` | b1762d1, and 976fe15 before it |
-| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC, hold checked on both sides of every net between units) | the merge (5,586 cells), control (5,451), ordering (7,373), buffers (8,944 with 19 macros), fabric (20,312), read (31,981) and snoop (21,536) units pass, with worst WC setup +25.9 ps (snoop) and worst hold +0.4 ps (ordering and read, BC). The front end has no result under these budgets (its first run was stopped by the kernel for lack of memory in its third router pass with 202 violations, and its second by hand), so `make pnr` has not passed for the whole block. Details are in the Physical Layout document, section 4 | `make pnr` | merge, control and ordering 0a37bc4, buffers 74b8a22 (same RTL as 5aa2a20), read and fabric 5aa2a20, snoop and front end 271ee21, each with the RTL and flow settings of the current revision |
+| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC, hold checked on both sides of every net between units) | every unit passes: front end (22,973 cells), merge (5,586), control (5,451), ordering (7,373), buffers (8,944 with 19 macros), fabric (20,312), read (31,981) and snoop (21,536), with worst WC setup +25.9 ps (snoop) and worst hold +0.4 ps (ordering and read, BC). Details are in the Physical Layout document, section 4 | `make pnr` | merge, control and ordering 0a37bc4, buffers 74b8a22 (same RTL as 5aa2a20), read and fabric 5aa2a20, snoop and front end 271ee21, each with the RTL and flow settings of the current revision |
 | Netlist simulation | netlist of the top at the layout sizes (88,857 cells) in Icarus: started from unknown state, all 17 control outputs are known in every one of 205 sampled cycles from the fourth reset cycle on, and `test_incr_full_lines` (43 s) and `test_read_behind_strict_write` (117 s) pass through the home and reference models. About 7 minutes in all | `make gls` | 0f0f599 |
 
 ## Known issues
@@ -200,7 +200,7 @@ Each entry below is a failing test, a missed target, an unmet check or a known w
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | timeout test limits | The timeout tests check the error log only up to its eight entries and the overflow bit in each round, so a line beyond the eighth is checked through its response alone. They allow 10 cycles between a request at the port and the start of its wait, test no timed-out retried read, and change TIMEOUT only while the bridge is idle. |
 | reissue order checks | The reissue order tests judge each credited request against the requests retried at least 16 cycles before its `CRD_GRANT`, not against the take-up edge of section 3.5, rule 6 of the Interface Specification, so a pick that is late by fewer than 16 cycles passes. REQ.W and REQ.R are not ordered against each other, so a credited write and a credited read that could have answered their credit grants in either order are accepted in either order. The write-first rule for equal ages (section 3.7) is checked only with one credit grant outstanding at a time (`test_reissue_order_equal_ages`). |
-| layout | `make pnr` has not passed for the front end under the hold budgets that check both sides of every net between units: one run was stopped by the kernel for lack of memory in its third router pass with 202 violations, another by hand to free memory, and a third had not finished when this was written. Under the earlier budget it passed with +121.6 ps WC setup.Each unit is laid out alone, so paths between units are covered only by the port budgets. The hold budget assumes that the assembled block brings the clock to the clock ports of two units that share a net within 40 ps of each other, which no run checks. One SDC serves both corners, so WC hold is timed against the 100 ps arrival and costs up to 6,686 hold cells in a unit (read). The register-file macro has one timing model, which is used at both corners. |
+| layout | Each unit is laid out alone, so paths between units are covered only by the port budgets. The hold budget assumes that the assembled block brings the clock to the clock ports of two units that share a net within 40 ps of each other, which no run checks. One SDC serves both corners, so WC hold is timed against the 100 ps arrival and costs up to 6,686 hold cells in a unit (read). The register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
 | snoop and reorder buffer proofs | One live grant per line is proved only to depth 16 (an unbounded run did not finish in 20 minutes), and the delivery bound of the reorder buffer only at two trackers. The snoop answer bound is proved by k-induction on the decision stage with the snoop FIFO and its input register, under the assumption that the ordering engine retires every forced or busy owner within 8 cycles of the decision. That assumption is reasoned, not proved: the ordering engine picks forced commits by fixed priority, so two forced commits pending together could in principle keep one waiting longer. A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states that the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
 | proof harness inputs | A merge done that arrives after a drop is outside the environment of the ordering proof (the merge engine excludes it, and simulation checks it). The ordering proof and unit bench query only trackers that hold or receive a grant, while the snoop unit also queries a tracker whose record was still requesting at the lookup (force and drop stay low and the answer is `RELEASED`), which is reasoned, not proved. |
