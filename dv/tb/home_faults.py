@@ -81,7 +81,7 @@ class FaultRefModel(RefModel):
             return plan.commit[line.txn.lines.index(line)]
         return plan.commit
 
-    def fails(self, line):
+    def excused(self, line):
         return line.order in self.dropped or not self.may_commit(line)
 
     # Line ended without a commit
@@ -99,16 +99,9 @@ class FaultRefModel(RefModel):
         queue = self.pending_by_addr.get(addr)
         return queue[0] if queue else None
 
-    # Lines that never commit
-    def _advance_oldest(self):
-        lines = self.lines
-        while self.oldest < len(lines) and (lines[self.oldest].committed or lines[self.oldest].empty
-                                            or self.fails(lines[self.oldest])):
-            self.oldest += 1
-
     def on_commit(self, addr, mask, data, pre_image, history_pos, cycle):
         queue = self.pending_by_addr.get(addr)
-        if queue and self.fails(queue[0]):
+        if queue and self.excused(queue[0]):
             return self._error(f"cycle {cycle}: {queue[0]} committed, but it must fail")
         return super().on_commit(addr, mask, data, pre_image, history_pos, cycle)
 
@@ -128,7 +121,7 @@ class FaultRefModel(RefModel):
         for line in txn.lines:
             if line.empty:
                 continue
-            if self.fails(line):
+            if self.excused(line):
                 if line.committed:
                     self._error(f"cycle {cycle}: {line} committed, but it must fail")
             elif plan is not None and not plan.complete:
@@ -156,7 +149,7 @@ class FaultRefModel(RefModel):
         for line in self.strict_lines_by_addr.get(line_addr, ()):
             if line.txn.seq > txn.stamp:
                 break
-            if self.fails(line):
+            if self.excused(line):
                 continue
             if not line.committed:
                 return self._error(f"cycle {cycle}: {txn} returned line 0x{line_addr:x} before "
@@ -169,21 +162,7 @@ class FaultRefModel(RefModel):
         return txn
 
     def final_check(self, history):
-        for line in self.lines:
-            if line.empty or self.fails(line):
-                continue
-            if not line.committed:
-                self._error(f"end: {line} never committed")
-            elif line.comp_cycle is None:
-                self._error(f"end: {line} never completed")
-        for queue in self.b_pending.values():
-            for txn in queue:
-                self._error(f"end: {txn} never got B")
-        for queue in self.r_pending.values():
-            for txn in queue:
-                self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} R beats")
-        for txn in self.w_queue:
-            self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} W beats")
+        self.check_drained()
         left = self.unmatched_plans()
         if left:
             self._error(f"end: planned transfers never accepted at {left}")

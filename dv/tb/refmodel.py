@@ -371,9 +371,14 @@ class RefModel:
     def on_comp(self, line, cycle):
         line.comp_cycle = cycle
 
+    def excused(self, line):
+        """A line that may end without a commit; the plain model has none."""
+        return False
+
     def _advance_oldest(self):
         lines = self.lines
-        while self.oldest < len(lines) and (lines[self.oldest].committed or lines[self.oldest].empty):
+        while self.oldest < len(lines) and (lines[self.oldest].committed or lines[self.oldest].empty
+                                            or self.excused(lines[self.oldest])):
             self.oldest += 1
 
     # AXI responses
@@ -449,22 +454,25 @@ class RefModel:
         return txn
 
     # End of test
-    def final_check(self, history):
+    def check_drained(self):
         for line in self.lines:
-            if line.empty:
+            if line.empty or self.excused(line):
                 continue
             if not line.committed:
                 self._error(f"end: {line} never committed")
             elif line.comp_cycle is None:
                 self._error(f"end: {line} never completed")
-        for awid, queue in self.b_pending.items():
+        for queue in self.b_pending.values():
             for txn in queue:
                 self._error(f"end: {txn} never got B")
-        for arid, queue in self.r_pending.items():
+        for queue in self.r_pending.values():
             for txn in queue:
                 self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} R beats")
         for txn in self.w_queue:
             self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} W beats")
+
+    def final_check(self, history):
+        self.check_drained()
 
         # Final memory image, folded from the stimulus
         for addr in history.addresses():

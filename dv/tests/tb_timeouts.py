@@ -10,7 +10,7 @@ from cocotb.triggers import RisingEdge
 from env import NODE_ID, Env
 from home import (DATI_READ_DATA, HELD, REQ_CRD_RETURN, REQ_READ, RSPA_CRD_GRANT, RSPA_RETRY,
                   TAG_READ_BIT, HomeConfig, HomeNode)
-from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR, RefModel, mask_bits
+from refmodel import LINE_BYTES, RESP_OKAY, RESP_SLVERR, RefModel
 from regs import HDR
 from tb_control import ERR_BIT, ERR_TYPE, build_cfg_expected, field, offset
 
@@ -111,11 +111,8 @@ class TimeoutRefModel(RefModel):
         self.failed.add(line.order)
         return line
 
-    def _advance_oldest(self):
-        lines = self.lines
-        while self.oldest < len(lines) and (lines[self.oldest].committed or lines[self.oldest].empty
-                                            or lines[self.oldest].order in self.failed):
-            self.oldest += 1
+    def excused(self, line):
+        return line.order in self.failed
 
     # BRESP and RRESP are judged against the waits once the run has drained
     def on_b(self, bid, bresp, cycle):
@@ -136,33 +133,6 @@ class TimeoutRefModel(RefModel):
         if rresp == RESP_OKAY and rdata not in history.versions(line_addr):
             self._error(f"cycle {cycle}: {txn} beat {beat} line 0x{line_addr:x} data matches no version")
         return txn
-
-    def final_check(self, history):
-        for line in self.lines:
-            if line.empty or line.order in self.failed:
-                continue
-            if not line.committed:
-                self._error(f"end: {line} never committed")
-            elif line.comp_cycle is None:
-                self._error(f"end: {line} never completed")
-        for queue in self.b_pending.values():
-            for txn in queue:
-                self._error(f"end: {txn} never got B")
-        for queue in self.r_pending.values():
-            for txn in queue:
-                self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} R beats")
-        for txn in self.w_queue:
-            self._error(f"end: {txn} got {txn.beats_seen} of {len(txn.beats)} W beats")
-
-        # Final memory image
-        for addr in history.addresses():
-            image = history.initial(addr)
-            for _, payload in history.events(addr):
-                bits = mask_bits(payload.mask)
-                image = (image & ~bits) | (payload.data & bits)
-            if image != history.memory(addr):
-                self._error(f"end: memory line 0x{addr:x} differs from the model image")
-        return self.errors
 
 
 # ============================================================================
