@@ -24,10 +24,10 @@ and neither setup nor hold slack is negative at the WC and BC corners with the
 2.604 ns clock. Each die is sized for 40% utilization, except the buffers unit,
 which is sized for 30% with 4 um channels around its register-file macros.
 Pins are placed on M4 and M5 at up to one per track. The clock pin of the
-snoop unit is fixed at the middle of the lower edge, and no other pin is
-placed within 2 um of it (``syn/pnr/snoop_pins.tcl``). The clock pin of the
-buffers unit is fixed in the same way (``syn/pnr/buffer_pins.tcl``). Its
-clock tree is built from BUFx12f with at most two sinks per buffer
+snoop unit and of the buffers unit is fixed at the middle of the lower edge,
+and no other pin is placed within 2 um of it (``syn/pnr/clock_pin.tcl``).
+The clock tree of the buffers unit is built from BUFx12f with at most two
+sinks per buffer
 (``syn/pnr/buffer_cts.tcl``), and its hold repair may use the HB4xp67 delay
 cell, which the platform otherwise excludes.
 

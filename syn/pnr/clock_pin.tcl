@@ -1,11 +1,11 @@
 # ============================================================================
-# snoop_pins.tcl : snoop unit clock pin clear of the buses
+# clock_pin.tcl : clock pin fixed alone at the lower edge
 # ============================================================================
 
-# With pins one track apart, the router left M5 spacing faults between the
-# clock pin and the line bus pins beside it. The clock pin is fixed at the
-# middle of the lower edge and the edge is kept clear of other pins for a
-# few microns on either side.
+# The snoop unit's router left M5 spacing faults between a clock pin and bus
+# pins one track beside it, and the buffers unit needs a short clock tree to
+# its macros. The clock pin is fixed at the middle of the lower edge and the
+# edge is kept clear of other pins for a few microns on either side.
 set clock_pin_layer  M5
 set clock_pin_clear  2.0
 

@@ -118,7 +118,7 @@ export PRE_GLOBAL_ROUTE_TCL = $(AGL_ROOT)/syn/pnr/hold_repair.tcl
 # Hold repair may use HB4xp67, which gives two to three times the delay of
 # BUFx2 per cell.
 ifeq ($(AGL_UNIT),agl_line_buffer)
-  export IO_CONSTRAINTS    = $(AGL_ROOT)/syn/pnr/buffer_pins.tcl
+  export IO_CONSTRAINTS    = $(AGL_ROOT)/syn/pnr/clock_pin.tcl
   export PRE_CTS_TCL       = $(AGL_ROOT)/syn/pnr/buffer_cts.tcl
   export CTS_BUF_LIST      = BUFx12f_ASAP7_75t_R
   export AGL_HOLD_CELLS    = HB4xp67_ASAP7_75t_R
@@ -128,5 +128,5 @@ endif
 # router could not clear the M5 spacing faults between them. Its clock pin is
 # fixed alone in a cleared stretch of the lower edge.
 ifeq ($(AGL_UNIT),agl_snoop_hazard)
-  export IO_CONSTRAINTS    = $(AGL_ROOT)/syn/pnr/snoop_pins.tcl
+  export IO_CONSTRAINTS    = $(AGL_ROOT)/syn/pnr/clock_pin.tcl
 endif
