@@ -317,6 +317,16 @@ async def accepted(env, count, limit=200):
     await env.until(lambda: len(env.ref.writes) >= count, limit)
 
 
+async def retry_youngest_first(env, home, retried):
+    """RETRY the held requests youngest first, two and one cycles apart; the cycle of the last."""
+    for addr, gap in zip(reversed(retried), (2, 1, 0)):
+        home.retry_held(line_of(addr))
+        await env.wait_cycles(gap)
+    last = env.cycle
+    await env.wait_cycles(1)
+    return last
+
+
 async def credit_burst(env, home, spacing):
     start = env.cycle
     for gap in spacing:
@@ -377,11 +387,7 @@ async def test_reissue_order_writes(dut):
     await env.until(lambda: all(home.holding(line_of(addr)) for addr in retried), 200)
 
     # RETRY for ages 7, 6 and 5, two cycles and then one apart
-    for addr, gap in zip(reversed(retried), (2, 1, 0)):
-        home.retry_held(line_of(addr))
-        await env.wait_cycles(gap)
-    last_retry = env.cycle
-    await env.wait_cycles(1)
+    last_retry = await retry_youngest_first(env, home, retried)
     env.log.info("RETRY for ages 7, 6 and 5 up to cycle %d, record tags of ages 5, 6 and 7: %s", last_retry,
                  [hex(request.tag) for request in sorted(checker.retried, key=lambda each: each.key)])
 
@@ -446,11 +452,7 @@ async def test_reissue_order_reads(dut):
     await env.until(lambda: all(home.holding(line_of(addr)) for addr in retried), 200)
 
     # RETRY for the youngest first, as for the writes
-    for addr, gap in zip(reversed(retried), (2, 1, 0)):
-        home.retry_held(line_of(addr))
-        await env.wait_cycles(gap)
-    last_retry = env.cycle
-    await env.wait_cycles(1)
+    last_retry = await retry_youngest_first(env, home, retried)
     env.log.info("RETRY up to cycle %d, read tags of ages %d to %d: %s", last_retry, READ_AGE, READ_AGE + 2,
                  [hex(request.tag) for request in sorted(checker.retried, key=lambda each: each.key)])
 
