@@ -661,6 +661,28 @@ or a rejected relaxed burst, needs no grant and may retire ahead of older
 lines, so its B can return before theirs. When the last line of a strict AW
 retires, the committed strict sequence advances to that AW's number.
 
+A forced commit always carries data and competes only while a DAT.O credit is
+free. In a cycle without a free credit the head and the relaxed pick are
+judged as if no forced commit were pending. A head is ready when it holds its
+grant and any merge has ended, or when it has failed or has an all-zero mask.
+It needs a credit when it holds its grant, has not failed and is outside the
+containment window (section 8). A ready head that needs no credit is
+therefore selected in a cycle without a free credit unless a snoop decision
+locks it.
+
+A stream of forced commits could take every free credit from a head that
+carries data, so the head counts the selections that it loses to forced
+commits of other lines while it is ready and not locked by a snoop decision.
+Once it has lost eight (``RX_CREDITS``, or half of ``WR_TRACKERS`` if that is
+smaller), it wins its next selection ahead of them, and the count starts
+again at the next head. At least that many forced commits therefore go
+between two head turns, so at the default sizes a forced commit that waits
+behind at most seven others loses at most one selection to a head.
+
+A ready head is selected before it has waited ``WR_TRACKERS`` cycles, not
+counting cycles in which it needs a DAT.O credit and none is free. The count
+starts again when the head changes or is no longer ready.
+
 Relaxed lines carry no order among themselves, so the relaxed pick does not
 follow age. A round-robin pointer offers one ready relaxed line per cycle and
 moves on to the next ready relaxed line in every cycle, whether or not the
@@ -807,7 +829,7 @@ Record state at the decision                  Action                            
 no grant held                                 none                                      ``RELEASED`` at once
 committed and waiting for ``COMP``            none                                      ``RELEASED`` at once
 selected for commit before the decision       commit completes                          ``RELEASED`` after the ``COMMIT`` left
-granted and eligible to commit                forced commit ahead of every other commit ``RELEASED`` after the ``COMMIT`` left
+granted and eligible to commit                forced commit (section 4.3)               ``RELEASED`` after the ``COMMIT`` left
 merging and eligible to commit                forced commit once the merge has ended    ``RELEASED`` after the ``COMMIT`` left
 granted (or merging) and not eligible         grant dropped, request sent again         ``CANCELLED``
 granted with a ``CANCEL`` queued but not sent queued ``CANCEL`` dropped, record ends    ``CANCELLED``

@@ -7,6 +7,7 @@ from dataclasses import dataclass, field
 from unit_common import FULL_MASK, expect
 
 PIPE_DEPTH = 2  # S1 select to S3 retire
+RX_CREDITS = 8
 
 
 @dataclass
@@ -34,6 +35,7 @@ class Line:
     drop_cycle: int = -1
     select_cycle: int = -1
     retire_cycle: int = -1
+    head_turn: bool = False
     outcome: str = ""
     events: list = field(default_factory=list)
 
@@ -66,8 +68,12 @@ class Query:
 class OrderModel:
     """Legal behaviour of the ordering engine, checked event by event."""
 
-    def __init__(self, merge_en):
+    def __init__(self, merge_en, trackers):
         self.merge_en = merge_en
+        self.trackers = trackers
+        self.head_turn = min(RX_CREDITS, trackers // 2)
+        self.forced_selects = {}
+        self.queried = set()
         self.lines = []
         self.live = {}
         self.commit_seq = 0
@@ -131,6 +137,7 @@ class OrderModel:
         expect(not (eligible and busy), f"cycle {cycle}: query of tracker {trk} is both eligible and busy")
         self.queries.append(Query(cycle, trk, self.live[trk], eligible, busy))
         self.query_history.append((cycle, trk, eligible, busy))
+        self.queried.add((cycle, trk))
 
     def force(self, cycle, trk):
         self.live[trk].force_cycle = cycle
@@ -210,6 +217,7 @@ class OrderModel:
         in_order = all(other.retire_cycle >= 0 for other in older)
         expect(event["rec"] == line.rec, f"cycle {cycle}: tracker {trk} retired with record "
                f"{event['rec']}, expected {line.rec}")
+        self.check_head_turn(line)
 
         contained = line.strict and self.window is not None and self.window.covers(line.seq)
         no_traffic = line.empty or line.failed or contained
@@ -256,7 +264,7 @@ class OrderModel:
                 start = max(line.force_cycle, line.merge_cycle)
                 passed = [other for other in self.commits
                           if start < other.select_cycle < line.select_cycle
-                          and not 0 <= other.force_cycle < other.select_cycle]
+                          and not 0 <= other.force_cycle < other.select_cycle and not other.head_turn]
                 if passed:
                     other = passed[0]
                     expect(False, f"cycle {cycle}: tracker {other.trk} ({self.describe(other)}) selected at "
@@ -275,10 +283,35 @@ class OrderModel:
                 expect(not event["forced"], f"cycle {cycle}: tracker {trk} marked forced without a force")
             self.check_dato(cycle, line, dato)
             self.commits.append(line)
+            if line.force_cycle >= 0:
+                self.forced_selects[line.select_cycle] = line
             line.outcome = "committed"
 
         if line.strict and line.last:
             self.commit_seq = line.seq
+
+    def check_head_turn(self, line):
+        """Selections that the line lost to forced commits while it was the open head.
+
+        After HEAD_TURN such losses the head wins the next selection over the
+        forced commits, so it never loses more. A head is open while it is
+        ready, not under a query, and past the cycle after it entered.
+        """
+        older = self.lines[:line.index]
+        if any(other.select_cycle < 0 or other.select_cycle >= line.select_cycle for other in older):
+            return
+        start = max([line.enter_cycle + 2] + [other.select_cycle + 1 for other in older])
+        lost = 0
+        for cycle in range(start, line.select_cycle):
+            granted, merging, failed = self.state_at(line, cycle)
+            ready = not merging and (granted or failed or line.empty)
+            winner = self.forced_selects.get(cycle)
+            if ready and (cycle, line.trk) not in self.queried and winner is not None and winner is not line:
+                lost += 1
+                expect(lost <= self.head_turn,
+                       f"cycle {cycle}: head tracker {line.trk} ({self.describe(line)}) lost selection {lost} "
+                       f"to forced tracker {winner.trk}, only {self.head_turn} are allowed")
+        line.head_turn = lost == self.head_turn
 
     def oldest_live(self, line):
         return next(other for other in self.lines[:line.index] if other.retire_cycle < 0)
@@ -352,6 +385,61 @@ class OrderModel:
                    f"cycles away from its retirement at {cycle}")
         expect(self.reserves == self.datos, f"{self.reserves} credits reserved for {self.datos} DAT.O beats")
         expect(not self.live, f"trackers {sorted(self.live)} never retired")
+        self.check_head_wait()
+
+    # ------------------------------------------------------------------
+    # Head bound
+    # ------------------------------------------------------------------
+
+    @staticmethod
+    def state_at(line, cycle):
+        """Grant, merge and failure of a line as the engine holds them in a cycle."""
+        granted = merging = failed = False
+        for event in line.events:
+            if event[0] >= cycle:
+                continue
+            if event[1] == "grant":
+                granted, merging = True, bool(event[2])
+            elif event[1] == "merge_done":
+                merging = False
+            elif event[1] == "drop":
+                granted = merging = False
+            elif event[1] == "fail":
+                failed = True
+        return granted, merging, failed
+
+    def check_head_wait(self):
+        """A ready head is selected before it has waited WR_TRACKERS cycles.
+
+        Cycles in which the head needs a DAT.O credit and none is free are not
+        counted. A head that is contained, failed or empty needs no credit. A
+        line is the head from the cycle after it entered until its select.
+        """
+        head, waited, worst, first = None, 0, 0, 0
+        for cycle, credit in self.credit_trace:
+            while first < len(self.lines) and 0 <= self.lines[first].select_cycle < cycle:
+                first += 1
+            oldest = None
+            if first < len(self.lines) and self.lines[first].enter_cycle < cycle:
+                oldest = self.lines[first]
+            if oldest is not head:
+                head, waited = oldest, 0
+            if oldest is None:
+                continue
+            granted, merging, failed = self.state_at(oldest, cycle)
+            ready = not merging and (granted or failed or oldest.empty)
+            needs_credit = granted and not failed and oldest.outcome != "failed"
+            if not ready or oldest.select_cycle == cycle:
+                waited = 0
+                continue
+            if credit or not needs_credit:
+                waited += 1
+            worst = max(worst, waited)
+            expect(waited < self.trackers,
+                   f"cycle {cycle}: head tracker {oldest.trk} ({self.describe(oldest)}) has waited {waited} "
+                   f"cycles ready, selected at {oldest.select_cycle}, credit {int(credit)}, needs credit "
+                   f"{int(needs_credit)}")
+        self.head_wait_worst = worst
 
     @staticmethod
     def window_matches(state, contain):

@@ -31,7 +31,7 @@ class OrderBench(CycleBench):
         self.rng = test_rng(name)
         self.merge_en = int(os.environ.get("AGL_MERGE_EN", "1")) == 1
         self.trackers = int(os.environ.get("AGL_WR_TRACKERS", "8"))
-        self.model = OrderModel(self.merge_en)
+        self.model = OrderModel(self.merge_en, self.trackers)
 
         # front end
         self.pending = deque()
@@ -61,6 +61,7 @@ class OrderBench(CycleBench):
         # DAT.O credits
         self.credits = 4
         self.credit_block = lambda cycle: False
+        self.credit_delay = (3, 10)
         self.credit_returns = []
 
         # snoop query
@@ -276,7 +277,7 @@ class OrderBench(CycleBench):
         if out["dato_valid_o"]:
             model.dato_beat(now)
             self.dato_cycles.append(now)
-            self.credit_returns.append(now + self.rng.randint(3, 10))
+            self.credit_returns.append(now + self.rng.randint(*self.credit_delay))
         if out["retire_valid_o"]:
             event = {"trk": out["retire_trk_o"], "rec": out["retire_rec_o"], "forced": out["retire_forced_o"],
                      "no_traffic": out["retire_no_traffic_o"], "failed": out["retire_failed_o"]}
@@ -794,6 +795,127 @@ async def force_after_credit_stall(dut):
                    f"{lines[0].retire_cycle} and {lines[1].retire_cycle} after a {stall}-cycle credit stall, "
                    f"head strict {head_strict}, query {bench.query_log[-1]}")
     await bench.finish()
+
+
+async def forced_without_credit(bench, lines):
+    """Grants the given relaxed lines and forces each of them while DAT.O has no credit."""
+    for line in lines:
+        bench.grant(line.trk)
+    await bench.run(3)
+    for line in lines:
+        bench.query = (line.trk, "auto")
+        await bench.cycle()
+        expect(bench.query_log[-1][2:] == (1, 0, "force"), f"granted relaxed line answered {bench.query_log[-1]}")
+    await bench.run(2)
+
+
+@cocotb.test()
+async def head_needs_no_credit(dut):
+    bench = await started(dut, "head_needs_no_credit", limit=4000)
+    bench.auto_grant = False
+    bench.credits = 0
+    bench.credit_returns.clear()
+    limit = bench.trackers + 3
+
+    # failed head, then an empty head inside its window
+    bench.write()
+    bench.write(masks=[0])
+    for _ in range(3):
+        bench.write(strict=False)
+    await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
+    failed, empty, *relaxed = sorted(bench.model.live.values(), key=lambda line: line.index)
+    await forced_without_credit(bench, relaxed)
+    bench.fail(failed.trk)
+    await bench.run(limit)
+    expect(failed.outcome == "failed" and empty.outcome == "failed",
+           f"heads needing no credit did not retire beside forced commits waiting for DAT.O credit: "
+           f"{bench.model.describe(failed)}; {bench.model.describe(empty)}")
+    expect(all(line.outcome == "" for line in relaxed), "a forced line committed without DAT.O credit")
+    bench.clear_now = True
+    bench.credits = 4
+    await bench.finish()
+
+    # Empty head behind a forced head. One credit goes to a forced commit,
+    # and the head is checked once the forced strict line has taken it.
+    bench.credits = 0
+    bench.credit_returns.clear()
+    bench.write()
+    bench.write(masks=[0])
+    for _ in range(bench.trackers - 2):
+        bench.write(strict=False)
+    await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
+    older, empty, *relaxed = sorted(bench.model.live.values(), key=lambda line: line.index)
+    bench.grant(older.trk)
+    await bench.cycle()
+    bench.query = (older.trk, "auto")
+    await bench.cycle()
+    expect(bench.query_log[-1][2:] == (1, 0, "force"), f"granted head answered {bench.query_log[-1]}")
+    await forced_without_credit(bench, relaxed)
+    while older.outcome == "":
+        expect(any(line.outcome == "" for line in relaxed), "every forced relaxed line went before the head")
+        bench.credits = 1
+        await bench.until(lambda: bench.credits == 0, limit=8, what="a forced commit")
+        bench.credit_returns.clear()
+        await bench.run(3)
+        bench.credit_returns.clear()
+    waiting = [line for line in relaxed if line.outcome == ""]
+    expect(len(waiting) >= 2, f"only {len(waiting)} forced lines still wait for credit behind the head")
+    await bench.run(limit)
+    expect(empty.outcome == "empty" and empty.select_cycle - older.select_cycle <= limit,
+           f"empty head did not retire beside forced commits waiting for DAT.O credit: "
+           f"{bench.model.describe(empty)}, older line selected at {older.select_cycle}")
+    expect(all(line.outcome == "" for line in waiting), "a forced line committed without DAT.O credit")
+    bench.credits = 4
+    await bench.finish()
+
+    # A stream of forced relaxed lines on scarce credit, with an empty
+    # strict line in its middle
+    bench.auto_grant = True
+    bench.grant_delay = (1, 2)
+    bench.credits = 2
+    for number in range(60):
+        bench.write(strict=number == 30, masks=[0] if number == 30 else None)
+    while bench.pending or bench.popped is not None or bench.model.live:
+        granted = [line for line in bench.model.live.values()
+                   if line.granted and not line.strict and line.force_cycle < 0]
+        if granted:
+            bench.query = (granted[0].trk, "auto")
+        await bench.cycle()
+    await bench.finish()
+    forced = sum(1 for entry in bench.query_log if entry[4] == "force")
+    write_figure("head_needs_no_credit", f"forced commits {forced}, longest counted head wait "
+                 f"{bench.model.head_wait_worst} cycles")
+
+
+@cocotb.test()
+async def data_head_turn(dut):
+    bench = await started(dut, "data_head_turn", limit=3000)
+    bench.grant_delay = (1, 2)
+    bench.credits = 1
+    bench.credit_delay = (1, 1)
+
+    # One DAT.O credit, returned in the cycle after its beat, and every
+    # younger relaxed line forced once granted
+    for number in range(81):
+        bench.write(strict=number == 20)
+    head = None
+    while bench.pending or bench.popped is not None or bench.model.live:
+        if head is None:
+            head = next((line for line in bench.model.lines if line.strict), None)
+        younger = [line for line in bench.model.live.values()
+                   if head is not None and line.index > head.index and line.granted and line.force_cycle < 0]
+        if younger:
+            bench.query = (younger[0].trk, "auto")
+        await bench.cycle()
+    await bench.finish()
+    forced = sum(1 for line in bench.model.commits if line.force_cycle >= 0)
+    passed = sum(1 for line in bench.model.commits
+                 if line.force_cycle >= 0 and line.index > head.index and line.select_cycle < head.select_cycle)
+    expect(head.outcome == "committed", f"the strict head did not commit: {bench.model.describe(head)}")
+    expect(head.head_turn, f"the head never lost {bench.model.head_turn} selections to forced commits, so the "
+           f"stimulus did not reach the head turn")
+    write_figure("data_head_turn", f"forced commits {forced}, {passed} of them ahead of the head, head turn "
+                 f"{int(head.head_turn)}, longest counted head wait {bench.model.head_wait_worst} cycles")
 
 
 @cocotb.test()

@@ -71,6 +71,8 @@ ORDER_TESTS = [
     "snoop_query",
     "snoop_force_ahead",
     "force_after_credit_stall",
+    "head_needs_no_credit",
+    "data_head_turn",
     "merge_wait",
     "merging_forced",
     "merging_drop_then_fail",

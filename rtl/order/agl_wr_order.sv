@@ -471,6 +471,7 @@ module agl_wr_order
   logic     pick_failed [PICKS];
   logic     pick_strict [PICKS];
   logic     pick_last   [PICKS];
+  logic     pick_forced [PICKS];
   idx_t     pick_idx    [PICKS];
 
   always_comb begin
@@ -491,6 +492,7 @@ module agl_wr_order
       pick_failed[p]  = |(pick_q[p] & failed_q);
       pick_strict[p]  = |(pick_q[p] & strict_q);
       pick_last[p]    = |(pick_q[p] & last_q);
+      pick_forced[p]  = |(pick_q[p] & forced_q);
       pick_idx[p]     = encode(pick_q[p]);
     end
 
@@ -513,6 +515,7 @@ module agl_wr_order
   logic     head_failed;
   logic     head_strict;
   logic     head_last;
+  logic     head_forced;
 
   assign head_from_second = s2_valid_q && (|(s2_onehot_q & pick_q[PICK_OLDEST]));
 
@@ -527,6 +530,7 @@ module agl_wr_order
       head_failed  = pick_failed[PICK_SECOND];
       head_strict  = pick_strict[PICK_SECOND];
       head_last    = pick_last[PICK_SECOND];
+      head_forced  = pick_forced[PICK_SECOND];
     end else begin
       head_valid   = pick_valid[PICK_OLDEST];
       head_onehot  = pick_q[PICK_OLDEST];
@@ -537,6 +541,7 @@ module agl_wr_order
       head_failed  = pick_failed[PICK_OLDEST];
       head_strict  = pick_strict[PICK_OLDEST];
       head_last    = pick_last[PICK_OLDEST];
+      head_forced  = pick_forced[PICK_OLDEST];
     end
   end
 
@@ -580,6 +585,11 @@ module agl_wr_order
   // tracker under a snoop query is locked out for the cycle. Each of the
   // three candidates is judged on its own facts, and only the winner is
   // encoded for S2.
+  //
+  // A forced commit always carries data, so it competes only while a DAT.O
+  // credit is free. Otherwise it would hold off a failed, empty or contained
+  // head that needs no credit. A forced head without a credit is judged as
+  // the head.
 
   // Forced candidate, found with its facts in one tree. A forced tracker
   // is granted and not merging until it is selected, so it is always ready
@@ -639,6 +649,49 @@ module agl_wr_order
   assign forced_is_head = head_from_second ? forced_pick.second : forced_pick.oldest;
   assign head_hit       = head_open;
 
+  // --------------------------------------------------------------------------
+  // Head turn
+  // --------------------------------------------------------------------------
+  // Steady forced commits on scarce DAT.O credits would starve a head that
+  // carries data. The open head counts the selections it loses to forced
+  // commits of other trackers and wins the next one after HEAD_TURN losses.
+  // HEAD_TURN is RX_CREDITS, so a forced commit behind at most seven others
+  // waits for at most one head turn. Small engines use half of WR_TRACKERS
+  // to keep the head bound.
+
+  localparam int unsigned HEAD_TURN = (RX_CREDITS < WR_TRACKERS / 2) ? RX_CREDITS : WR_TRACKERS / 2;
+  localparam int unsigned TURN_WIDTH = $clog2(HEAD_TURN + 1);
+
+  typedef logic [TURN_WIDTH-1:0] turn_count_t;
+
+  turn_count_t head_lost_q;
+  turn_count_t head_lost_d;
+  logic        head_turn;
+  logic        head_lost;
+  logic        forced_go;
+
+  assign head_turn = (head_lost_q == turn_count_t'(HEAD_TURN)) && !head_from_second;
+  assign forced_go = forced_hit && dato_credit_i && !(head_turn && head_open);
+  assign head_lost = forced_go && head_open && !forced_is_head;
+
+  always_comb begin
+    if (head_from_second) begin
+      head_lost_d = turn_count_t'(head_lost);
+    end else if (head_lost) begin
+      head_lost_d = head_lost_q + turn_count_t'(1);
+    end else begin
+      head_lost_d = head_lost_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_lost_q <= '0;
+    end else begin
+      head_lost_q <= head_lost_d;
+    end
+  end
+
   // Winner
   logic select_hit;
   logic select_forced;
@@ -646,11 +699,12 @@ module agl_wr_order
   always_comb begin
     select_hit    = 1'b1;
     select_forced = 1'b0;
-    if (forced_hit) begin
+    if (forced_go) begin
       select_forced = 1'b1;
       select_idx    = forced_idx;
       select_onehot = forced_onehot;
     end else if (head_hit) begin
+      select_forced = head_forced;
       select_idx    = head_idx;
       select_onehot = head_onehot;
     end else begin
@@ -697,7 +751,7 @@ module agl_wr_order
     head_outcome = judge(1'b1, head_granted, head_failed, head_strict, head_last, contained);
     relaxed_outcome = judge(relaxed_hit, relaxed_granted, 1'b0, 1'b0, 1'b0, 1'b0);
 
-    if (forced_hit) begin
+    if (forced_go) begin
       return forced_outcome;
     end else if (head_hit) begin
       return head_outcome;
@@ -951,27 +1005,50 @@ module agl_wr_order
   `AGL_ASSERT(a_merge_build_full_line,
               (MERGE_EN && dato_reserve_o) |-> (full_q[select_idx] || merged_q[select_idx]))
 
-  // bounded head commit: a ready head, with credit when it carries data,
-  // waits at most for the forced commits of the other trackers and one
-  // snoop lock
+  // bounded head commit: a ready head waits for forced commits and snoop
+  // locks only. A cycle in which it needs a DAT.O credit and none is free
+  // is not counted, and the count holds over it.
   int unsigned head_wait_q;
-  logic        head_waiting;
+  logic        head_ready;
+  logic        head_needs_credit;
+  logic        head_free;
 
-  assign head_waiting = ref_oldest_valid && ready[ref_oldest_idx] &&
-                        (dato_credit_i || (state_q[ref_oldest_idx] == TRK_WAIT)) &&
-                        !(select_valid && (select_idx == ref_oldest_idx));
+  assign head_ready = ref_oldest_valid && ready[ref_oldest_idx] &&
+                      !(select_valid && (select_idx == ref_oldest_idx));
+  assign head_needs_credit = granted[ref_oldest_idx] && !failed_q[ref_oldest_idx] &&
+                             !(head_valid && head_contained);
+  assign head_free = head_valid && ready[ref_oldest_idx] && !head_needs_credit &&
+                     !(snp_query_valid_i && (query_idx == ref_oldest_idx));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_wait_q <= 0;
-    end else begin
-      head_wait_q <= head_waiting ? head_wait_q + 1 : 0;
+    end else if (!head_ready) begin
+      head_wait_q <= 0;
+    end else if (dato_credit_i || !head_needs_credit) begin
+      head_wait_q <= head_wait_q + 1;
     end
   end
 
   `AGL_ASSERT(a_head_commit_bounded, head_wait_q < WR_TRACKERS)
   `AGL_ASSERT(a_head_before_relaxed,
-              (head_hit && !forced_hit) |-> (select_hit && (select_idx == head_idx)))
+              (head_hit && !forced_go) |-> (select_hit && (select_idx == head_idx)))
+
+  // forced commits: first while a DAT.O credit is free, except for a head
+  // turn, and never ahead of a head that needs no credit while none is free
+  `AGL_ASSERT(
+      a_forced_first_with_credit,
+      ((|forced_q) && dato_credit_i && !(head_turn && head_open)) |-> (select_valid && forced_q[select_idx]))
+  `AGL_ASSERT(a_free_head_without_credit,
+              (head_free && !dato_credit_i) |-> (select_valid && (select_idx == ref_oldest_idx)))
+  `AGL_ASSERT(a_select_forced_flag, select_valid |-> (select_forced == forced_q[select_idx]))
+  `AGL_ASSERT(a_forced_granted, (forced_q & ~(granted & ~failed_q)) == '0)
+
+  // head turn: never more than HEAD_TURN losses, and the turn is taken
+  `AGL_ASSERT(a_head_lost_bounded, head_lost_q <= turn_count_t'(HEAD_TURN))
+  `AGL_ASSERT(
+      a_head_turn_taken,
+      (head_turn && head_open && dato_credit_i) |-> (select_valid && (select_idx == head_idx)))
 
   // relaxed offer: a line that stays ready is picked within WR_TRACKERS
   // cycles, counted from the arbiter's grant before it is registered
