@@ -1692,6 +1692,15 @@ test_timeouts_expire_together          TIMEOUT 199 and 19, grant and ``COMMIT`` 
 test_timeout_under_comp_stream         TIMEOUT 99, the head's ``GRANT`` held 3,000 cycles while relaxed 4 KiB writes on four IDs bring a      the head times out in the window, its late ``GRANT`` gets ``CANCEL``, BRESP SLVERR
                                        ``COMP`` in every cycle
 test_timeouts_random_edges             TIMEOUT 15 to 199, reads, strict chains, relaxed and retried writes answered within 6 cycles of a tick as test_timeouts_expire_together
+test_empty_head_forced_commits         2 DAT.O credits, relaxed 4 KiB bursts on IDs 2 to 5, each line snooped with its ``GRANT``, which waits B of each H within ``WR_TRACKERS`` cycles of the last older ``COMMIT``, plus 16 cycles
+                                       for a SNP credit, six strict one-beat writes H with all strobes low, the first near edge 1378 and then to BVALID (section 4.3), every snoop ``RELEASED`` after its ``COMMIT``
+                                       one after every two bursts
+test_failed_head_forced_commits        as above, with each H a full line whose request gets ``ERROR``                                         as above, BRESP SLVERR for each H
+test_data_head_forced_commits          1 DAT.O credit, grants 1 cycle after the request, relaxed 4 KiB bursts, a strict full-line write H     no line that commits as the head is passed by more ``COMMIT`` messages than the head
+                                       near edge 1378, then more bursts, and once four lines up to H are left uncommitted, every SNP credit   may lose selections in a row (section 4.3)
+                                       spent on a granted line younger than H
+test_empty_head_forced_random          as test_empty_head_forced_commits, with random burst lengths and strobes, and a one-beat write with    as test_empty_head_forced_commits for each such write that retires as the head
+                                       all strobes low, mostly relaxed, every 150 to 400 cycles
 ====================================== ====================================================================================================== ========================================================================================
 
 The four tests of the age hold check AW acceptance in every cycle against a

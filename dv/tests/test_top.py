@@ -188,6 +188,11 @@ CASES += [("tb_reissue_order", name, "small", 91) for name in
 CASES += [("tb_reissue_order", "test_reissue_order_random", build_name, seed)
           for build_name, seed in (("small", 92), ("small_no_merge", 93))]
 
+# Head retirement while forced commits compete for DAT.O credits
+CASES += [("tb_head_credit", name, build_name, 97) for build_name in ("default", "small") for name in
+          ("test_empty_head_forced_commits", "test_failed_head_forced_commits", "test_data_head_forced_commits")]
+CASES += [("tb_head_credit", "test_empty_head_forced_random", "small_no_merge", seed) for seed in (98, 99)]
+
 # Timeout window of every wait: many waits expiring on one tick, a head under a COMP stream,
 # and answers around both ends of the window
 CASES += [("tb_timeouts", "test_timeouts_expire_together", build_name, 91) for build_name in ("default", "small")]
