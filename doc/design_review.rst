@@ -66,7 +66,7 @@ No. Case                                                                        
 21  The age matrix kept both triangles, 16,384 flops where 8,128 carry the order, and ran a second oldest and second-oldest pick for relaxed lines, which have no order among themselves. It mapped to 180,989 cells.                                                                                                                decision One triangle is stored and the other is wired as its complement. The relaxed candidate comes from a round robin over the ready relaxed lines that moves on every cycle. The head, the forced commit and the select loop are unchanged. The age matrix maps to 98,300 cells.                                                                                           make formal, unit tests of the ordering engine, test_relaxed_passes_strict, test_strict_never_passes, test_random_mixed (full and reduced sizes), test_write_throughput (make test), make age-area
 22  A read stamped in a failed window still waits at the gate when the window is cleared and a second window opens, and it is answered OKAY. A read that waits across two clears finds its 1-bit epoch equal again and is answered OKAY. Either read returns data older than a strict write accepted before it that never committed. high     Every window that was open at a read's acceptance or opened later is counted. The gate keeps the first numbers of the windows of the current and the previous read epoch, which also cover every later window because first numbers never decrease. A clear that finds reads of the previous epoch still waiting holds AR acceptance until they have passed the gate. test_read_waits_across_two_windows, test_read_waits_across_two_clears, message model msg_fault and msg_tworead
 23  The head's ``GRANT`` and a younger line's ``GRANT_DATA`` arrive in one cycle, and another ``GRANT_DATA`` follows in the next. ``GRANT_DATA`` holds the one grant port into the ordering engine, so a snoop that arrived with the head's ``GRANT`` is decided while that grant still waits, and is answered ``CANCELLED``.        high     A grant still waiting when the snoop decision meets its record travels with the snoop query, and the ordering engine counts it as granted. The head is forced to commit and answers ``RELEASED``. Only the record's own ``GRANT_DATA`` still takes the grant port. A line still merging counts as granted too, and its forced commit waits for the merge.             test_head_grant_pair_snoop, unit tests head_grant_pair_snoop and merging_forced, order proof of ``make formal`` (a forced line retires forced and never commits before its merge done), assertions a_head_snoop_not_cancelled (merge window included), a_relaxed_snoop_not_cancelled and a_forced_commits
-24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                                      medium   Done slots send round robin, so an answer waits for at most three others.                                                                                                                                                                                                                                                                                             bounded answer proof of ``make formal``, assertion a_done_sent
+24  Four snoops are in the unit and the lowest done slot always sends first. A steady stream of quick answers through the low slots holds back an answer in a high slot without bound, past the 16-cycle limit.                                                                                                                      medium   Answers leave in decision order from a ring of ``RX_CREDITS`` slots, and a SNP credit returns only with an answer, so an answer waits for at most seven others.                                                                                                                                                                                                       test_snoop_bound_full_fifo, test_snoop_bound_random, unit test snoop_forced_stream, assertions a_snoop_port_bound and a_snp_answer_bound
 25  AWREADY, WREADY and ARREADY are the AND of a skid-buffer flop with the synchronized reset and other flops. The reset net becomes a data input of a port output, and the readies do not leave a flop as section 2 of the interface specification requires.                                                                        medium   Each ready is a flop in its skid buffer, cleared by the reset and loaded from the next cycle's room and the caller's next-cycle state. The W owed count takes the AW beat count from a register, so WREADY only selects between two precomputed counts.                                                                                                               test_reset_under_traffic, test_quiesce_by_pin, test_quiesce_with_aw_waiting, output driver check of make synth and make synth-reduced
 26  A read is ordered but cannot leave the AR queue (read trackers full, RREADY low) while more than 32,768 strict AWs are accepted and committed. Compared modulo 2^16, the committed sequence then looks older than the stamp, the read is judged unordered again, a later window can fail it, and a_gate_ordered fires.           high     AWREADY is held while the accepted strict sequence is 2^14 or more ahead of the stamp of the oldest read in the AR queue (section 5.1 of the interface specification). The read engine flags the sequence one strict AW short of the hold, so the AW that reaches the limit still sets the next AWREADY. A held AW waits only for reads behind accepted strict AWs.   test_read_waits_across_sequence_wrap, assertions a_stamp_distance, a_commit_stamp_distance and a_aw_seq_hold
 27  A containment window stays open while more than 32,768 strict AWs are accepted and fail. A later strict line then compares below the window's first number and commits OKAY while the window is open, and a read stamped above that number is answered from the fabric.                                                          high     The same hold also counts an open window's first number minus one, so at most 2^14 strict AWs enter a window before it is cleared. A closed window's numbers stay within 2^14+1 of the stamps they meet, because the window was bounded while it was open.                                                                                                            test_long_open_window, assertion a_window_distance
@@ -92,8 +92,9 @@ R3  A failure while a window is open, or a line of a closed window that fails af
 R4  A window opening and a clear in one cycle had no stated outcome.                                                                                                                                                                                              medium   Section 8.3 and section 7 state that the clear sees the window as it was at the start of the cycle, so the new window stays open.                                                            test_window_opens_with_clear (sweep, hits cover point c_open_meets_clear once), assertion a_open_survives_clear
 R5  quiesce_req_i rises while AWVALID is high. The registered AWREADY can still accept an AW in the next cycle, and the acknowledge does not name the input stages.                                                                                               medium   Section 9.1 of the interface specification now gives the edge R at which the request is first sampled as the last AW and AR acceptance edge for both sources, the release edge D, and what   test_quiesce_request_meets_valid, test_quiesce_ack_waits_for_inputs, assertions a_quiesce_last_accept and a_quiesce_ack_drained, test_quiesce_by_pin, test_quiesce_by_register, test_quiesce_with_aw_waiting
                                                                                                                                                                                                                                                                            the acknowledge waits for. An AW or AR taken at R is carried out in full. The input stages were already covered, because B-slot credits run from AW acceptance to B and the AR queue counts
-                                                                                                                                                                                                                                                                           its skid buffer. Reading the idle path showed that a snoop just handed from the fabric FIFO to the snoop unit was hidden for one cycle by the unit's registered idle bit, so the acknowledge
-                                                                                                                                                                                                                                                                           could rise with that snoop unanswered. The acknowledge now needs the request on three edges in a row and idle on the last two, and falls at D, so it is never high with AWREADY or ARREADY.
+                                                                                                                                                                                                                                                                           its skid buffer. Reading the idle path showed that a snoop just handed from the fabric engine to the snoop unit was hidden for one cycle by the unit's registered idle bit, so the
+                                                                                                                                                                                                                                                                           acknowledge could rise with that snoop unanswered. The acknowledge now needs the request on three edges in a row and idle on the last two, and falls at D, so it is never high with AWREADY
+                                                                                                                                                                                                                                                                           or ARREADY.
 === ============================================================================================================================================================================================================================================================= ======== ============================================================================================================================================================================================ =================================================================================
 
 5. Review of the Age Hold

@@ -289,9 +289,13 @@ side is still in reset is lost. ``fab_link_active_i`` must stay high until the
 bridge is reset.
 
 The bridge sinks RSP.A, RSP.C and DAT.I in the cycle they arrive and returns
-each credit within two cycles. A SNP credit is returned when the snoop leaves
-the snoop FIFO for lookup. The peer must sink DAT.O and RSP.S without waiting
-for any other message (rule 5).
+each credit within two cycles. A SNP credit is returned for each ``SNP_RSP``
+the bridge sends. At the end of every cycle, the SNP credits returned exceed
+the ``SNP_RSP`` messages sent by at most ``RX_CREDITS``, so no more than
+``RX_CREDITS`` snoops are ever in the bridge between their ``SNP_INV`` and
+their ``SNP_RSP``. Once the initial credits have been returned, the pulse
+comes in the same cycle as its ``SNP_RSP``. The peer must sink DAT.O and
+RSP.S without waiting for any other message (rule 5).
 
 3.3 Tags and encodings
 ----------------------
@@ -850,10 +854,15 @@ poison of the ``GRANT_DATA``. A later snoop of a line whose forced commit has
 not left yet gets ``RELEASED`` after that same ``COMMIT``. A strict line
 behind an uncommitted older write is cancelled, which keeps two bridges from
 waiting on each other. For the cycle of its decision the snoop locks its
-record out of the commit selection. From SNP arrival to ``SNP_RSP`` takes at
-most 16 cycles while DAT.O and RSP.S have credits. The bound does not cover
-a snoop that arrives while snoops that arrived during a lack of those credits
-are still unanswered.
+record out of the commit selection.
+
+The ``SNP_RSP`` of a snoop leaves at most 16 cycles after the cycle in which
+its ``SNP_INV`` arrived, provided DAT.O and RSP.S have credits throughout.
+A lane has credits in a cycle when the bridge's credit counter of that lane
+(section 3.2), taken at the ports as the credits returned minus the messages
+sent, is above zero at the end of the cycle. The condition covers every cycle
+from the one in which the ``SNP_INV`` arrives to the one in which the
+``SNP_RSP`` leaves.
 
 7. Ordering Where Requests Meet
 ===============================

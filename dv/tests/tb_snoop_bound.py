@@ -1,5 +1,5 @@
 # ============================================================================
-# tb_snoop_bound.py : snoop answer time with the snoop FIFO kept full
+# tb_snoop_bound.py : snoop answer time with every SNP credit in use
 # ============================================================================
 
 import heapq
@@ -24,9 +24,11 @@ SNOOP_BOUND = 16
 # Credits the home advertises on DAT.O and RSP.S, returned in the cycle after each message
 WIDE_CREDITS = 16
 
-# The case needs snoops that arrive with at least as many unanswered ahead of them as the
-# bridge has SNP credits
-QUEUED_AHEAD = 8
+# SNP credits of the bridge, each returned with a SNP_RSP (section 3.2)
+SNP_CREDITS = 8
+
+# The case needs snoops that arrive while every other SNP credit is in use
+QUEUED_AHEAD = SNP_CREDITS - 1
 
 # Strict writes granted together behind the held head, cycles the head is held, and cycles
 # from a snoop of the first of those writes to the head's grant, one round each
@@ -194,6 +196,9 @@ class SnoopBound:
             _, stag, line = msg
             if stag in self.open:
                 raise AssertionError(f"cycle {cycle}: snoop tag {stag} reused before its answer")
+            if len(self.open) >= SNP_CREDITS:
+                raise AssertionError(f"cycle {cycle}: SNP_INV tag {stag} arrived with {len(self.open)} snoops "
+                                     f"unanswered, more than the {SNP_CREDITS} SNP credits allow")
             snoop = Snoop(stag, line, cycle, len(self.open))
             self.open[stag] = snoop
             self.snoops.append(snoop)

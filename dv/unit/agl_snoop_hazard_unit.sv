@@ -56,7 +56,6 @@ module agl_snoop_hazard_unit
     input fab_tag_t   limit_tag_i,
 
     input  logic       snp_valid_i,
-    output logic       snp_ready_o,
     input  snp_tag_t   snp_stag_i,
     input  line_addr_t snp_addr_i,
     output logic       snp_rsp_valid_o,
@@ -207,7 +206,6 @@ module agl_snoop_hazard_unit
       .limit_valid_i       (limit_valid_i),
       .limit_tag_i         (limit_tag_i),
       .snp_valid_i         (snp_valid_i),
-      .snp_ready_o         (snp_ready_o),
       .snp_i               (snp),
       .snp_rsp_valid_o     (snp_rsp_valid_o),
       .snp_rsp_ready_i     (snp_rsp_ready_i),

@@ -28,6 +28,10 @@ PIPE = 2
 TRACKERS = 8
 UNIT_SNOOP_BOUND = 13
 
+# The fabric engine returns a SNP credit with each answer, so no more snoops
+# than the link credits are ever in the unit
+SNP_CREDITS = 8
+
 
 class Tracker:
     """Ordering engine entry as the testbench keeps it."""
@@ -179,7 +183,7 @@ class SnoopBench(CycleBench):
 
         # snoops
         snoop = None
-        if self.snoop_queue and self.snoop_queue[0][0] <= now:
+        if self.snoop_queue and self.snoop_queue[0][0] <= now and len(self.model.snoops) < SNP_CREDITS:
             snoop = self.snoop_queue[0]
             dut.snp_valid_i.value = 1
             dut.snp_stag_i.value = snoop[1]
@@ -253,11 +257,11 @@ class SnoopBench(CycleBench):
         await self.sample()
         out = {name: signal_int(getattr(dut, name)) for name in (
             "line_ready_o", "wreq_valid_o", "wreq_kind_o", "wreq_rec_o", "wreq_addr_o", "wreq_age_o",
-            "wreq_credited_o", "snp_ready_o", "snp_rsp_valid_o", "snp_rsp_status_o", "snp_rsp_stag_o",
+            "wreq_credited_o", "snp_rsp_valid_o", "snp_rsp_status_o", "snp_rsp_stag_o",
             "grant_valid_o", "grant_trk_o", "grant_merging_o", "fail_valid_o", "fail_trk_o", "gdata_trk_o",
             "gdata_live_o", "bdone_valid_o", "bdone_bslot_o", "bdone_error_o", "err_valid_o", "err_kind_o",
             "err_tag_o", "err_addr_o", "idle_o")}
-        for name in ("line_ready_o", "wreq_valid_o", "snp_ready_o", "snp_rsp_valid_o", "grant_valid_o",
+        for name in ("line_ready_o", "wreq_valid_o", "snp_rsp_valid_o", "grant_valid_o",
                      "fail_valid_o", "bdone_valid_o", "err_valid_o", "rec_avail_o"):
             expect(getattr(dut, name).value.is_resolvable, f"cycle {now}: {name} is unknown")
         await self.step()
@@ -308,7 +312,7 @@ class SnoopBench(CycleBench):
             if comp[3].get("status", 0) == 1:
                 model.expect_event(now, "err", (ERR_FABRIC, record.rec, record.addr), f"COMP error {record.rec}")
             model.end(now, record)
-        if snoop is not None and out["snp_ready_o"]:
+        if snoop is not None:
             self.log.append((now, "snoop", snoop[1], snoop[2]))
             self.snoop_queue.popleft()
             model.snoop(now, snoop[1], snoop[2])
@@ -617,23 +621,19 @@ async def snoop_forced_stream(dut):
     await bench.until(lambda: all(bench.record_of(spec) is not None and bench.record_of(spec).granted
                                   and bench.by_trk[bench.record_of(spec).trk].granted for spec in specs),
                       what="the grants")
-    # The snoop queue of the bench stands for the SNP FIFO, so a snoop is due
-    # where an empty FIFO would offer it
-    start = bench.now
-    due = {}
-    for number, spec in enumerate(specs):
-        due[bench.snoop(bench.record_of(spec).addr, delay=number)] = start + number
-    for number in range(TRACKERS):
-        due[bench.snoop(0x7800 + number, delay=TRACKERS + number)] = start + TRACKERS + number
+    # A snoop waits in the queue of the bench only for a SNP credit, as it
+    # would at the home, so its wait is counted from its admission
+    stags = [bench.snoop(bench.record_of(spec).addr, delay=number) for number, spec in enumerate(specs)]
+    stags += [bench.snoop(0x7800 + number, delay=TRACKERS + number) for number in range(TRACKERS)]
     await bench.until(lambda: not bench.model.snoops and not bench.snoop_queue, what="the snoop answers")
     answers = {snoop.stag: snoop for snoop in bench.model.answered}
-    waits = [answers[stag].answered - cycle for stag, cycle in due.items()]
-    forced = [answers[stag].query[1] for stag in list(due)[:TRACKERS] if answers[stag].query]
-    write_figure("snoop_forced_stream", f"FIFO output to answer  {waits} cycles, worst {max(waits)}")
+    waits = [answers[stag].answered - answers[stag].sent for stag in stags]
+    forced = [answers[stag].query[1] for stag in stags[:TRACKERS] if answers[stag].query]
+    write_figure("snoop_forced_stream", f"admission to answer  {waits} cycles, worst {max(waits)}")
     expect(forced == ["force"] * TRACKERS, f"snooped lines were not all forced: {forced}")
     # The SNP input register and FIFO take two of the 16 cycles from SNP arrival,
     # and the RSP.S register one
-    expect(max(waits) <= UNIT_SNOOP_BOUND, f"a snoop took {max(waits)} cycles from the FIFO output to its "
+    expect(max(waits) <= UNIT_SNOOP_BOUND, f"a snoop took {max(waits)} cycles from its admission to its "
            f"answer: {waits}")
     bench.hold = False
     await bench.finish()

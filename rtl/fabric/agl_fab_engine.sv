@@ -61,7 +61,6 @@ module agl_fab_engine
     input  logic [1:0]   rd_age_phase_i,
 
     output logic      snp_valid_o,
-    input  logic      snp_ready_i,
     output snp_msg_t  snp_o,
     output logic      rspa_valid_o,
     output rspa_msg_t rspa_o,
@@ -162,46 +161,34 @@ module agl_fab_engine
   assign dati_o       = dati_q;
 
   // ==========================================================================
-  // Snoop FIFO
+  // Snoop stage
   // ==========================================================================
-  // The SNP credit returns only when the snoop unit pops, so the FIFO never
-  // holds more than the advertised credits.
+  // The snoop unit takes a snoop in every cycle, so one register stage
+  // replaces a queue here.
 
-  logic snp_pop;
-  logic snp_fifo_empty;
-  logic snp_fifo_full;
-  logic [$clog2(RX_CREDITS+1)-1:0] snp_fifo_count;
+  logic     snp_valid_q;
+  snp_msg_t snp_q;
 
-  assign snp_pop = snp_valid_o && snp_ready_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_valid_q <= 1'b0;
+    end else begin
+      snp_valid_q <= snp_in_valid_q;
+    end
+  end
 
-  agl_fifo #(
-      .WIDTH($bits(snp_msg_t)),
-      .DEPTH(RX_CREDITS)
-  ) u_snp_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (snp_in_valid_q),
-      .data_i (snp_in_q),
-      .full_o (snp_fifo_full),
-      .pop_i  (snp_pop),
-      .data_o (snp_o),
-      .empty_o(snp_fifo_empty),
-      .count_o(snp_fifo_count)
-  );
+  always_ff @(posedge clk_i) begin
+    if (snp_in_valid_q) begin
+      snp_q <= snp_in_q;
+    end
+  end
 
-  assign snp_valid_o = !snp_fifo_empty;
+  assign snp_valid_o = snp_valid_q;
+  assign snp_o       = snp_q;
 
   // ==========================================================================
   // Inbound credit returns
   // ==========================================================================
-
-  agl_fab_rx_credit u_snp_rx_credit (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .enable_i(rx_enable),
-      .free_i  (snp_pop),
-      .crd_o   (fab_snp_crd_o)
-  );
 
   agl_fab_rx_credit u_rspa_rx_credit (
       .clk_i   (clk_i),
@@ -409,6 +396,17 @@ module agl_fab_engine
   assign snp_rsp_ready_o = rsps_avail;
   assign rsps_send       = snp_rsp_valid_i && snp_rsp_ready_o;
 
+  // A SNP credit returns with an answer, so no more than RX_CREDITS snoops
+  // are ever inside the bridge. The snoop unit relies on that for its answer
+  // bound and has no admission limit of its own.
+  agl_fab_rx_credit u_snp_rx_credit (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(rx_enable),
+      .free_i  (rsps_send),
+      .crd_o   (fab_snp_crd_o)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsps_valid_q <= 1'b0;
@@ -460,7 +458,7 @@ module agl_fab_engine
   // Idle
   // ==========================================================================
 
-  assign idle_o = retry_idle && snp_fifo_empty && !snp_in_valid_q
+  assign idle_o = retry_idle && !snp_valid_q && !snp_in_valid_q
                && !rspa_valid_q && !rspc_valid_q && !dati_valid_q
                && !reqw_valid_q && !reqr_valid_q && !rsps_valid_q
                && !dato_valid_q && (dato_reserved_q == '0);
@@ -471,12 +469,9 @@ module agl_fab_engine
 
   `AGL_ASSERT(a_dato_reserve_credit, dato_reserve_i |-> dato_credit_o)
   `AGL_ASSERT(a_dato_valid_reserved, dato_valid_i |-> (dato_reserved_q != '0))
-  `AGL_ASSERT(a_snp_fifo_room, snp_in_valid_q |-> !snp_fifo_full)
-  `AGL_ASSERT(a_snp_held_bound, (32'(snp_fifo_count) + 32'(snp_in_valid_q)) <= RX_CREDITS)
   `AGL_ASSERT(a_one_reqw_source, !(wreq_fire && crd_return_fire))
 
   `AGL_COVER(c_dato_reserve_with_return, dato_reserve_i && fab_dato_crd_i)
-  `AGL_COVER(c_snp_fifo_full, snp_fifo_full)
   `AGL_COVER(c_crd_return_blocks_wreq, wreq_valid_i && crd_return_fire)
   `AGL_COVER(c_rx_return_and_sink, fab_rspa_crd_o && rspa_valid_q)
   `AGL_ASSERT_KNOWN(a_wreq_known, wreq_valid_i, wreq_i)
@@ -486,7 +481,6 @@ module agl_fab_engine
   `AGL_ASSERT_HANDSHAKE(a_wreq, wreq_valid_i, wreq_ready_o, wreq_i)
   `AGL_ASSERT_HANDSHAKE(a_rreq, rreq_valid_i, rreq_ready_o, rreq_i)
   `AGL_ASSERT_HANDSHAKE(a_snp_rsp, snp_rsp_valid_i, snp_rsp_ready_o, snp_rsp_i)
-  `AGL_ASSERT_HANDSHAKE(a_snp, snp_valid_o, snp_ready_i, snp_o)
 
   // Port-level credit ledgers, kept apart from the counters they check
 `ifndef SYNTHESIS

@@ -8,20 +8,15 @@ module agl_snoop_decide
   import agl_pkg::*;
   import agl_fabric_pkg::*;
 #(
-    parameter  int unsigned SLOTS       = 12,
+    parameter  int unsigned SLOTS       = RX_CREDITS,
     // Longest wait from a decision to the retire of a forced or busy tracker,
     // as seen through the retire register, while DAT.O has a credit. A
     // forced commit takes four cycles, and four more if it waits for a merge.
     parameter  int unsigned RETIRE_WAIT = 8,
-    localparam int unsigned SLOT_BITS   = $clog2(SLOTS),
-    localparam int unsigned COUNT_BITS  = $clog2(SLOTS + 1)
+    localparam int unsigned SLOT_BITS   = $clog2(SLOTS)
 ) (
     input logic clk_i,
     input logic rst_ni,
-
-    // Admission
-    input  logic admit_i,
-    output logic admit_ready_o,
 
     // Decision stage
     input  logic     decide_valid_i,
@@ -59,27 +54,26 @@ module agl_snoop_decide
     SLOT_DONE   = 2'd2
   } slot_state_e;
 
-  slot_state_e                   slot_state_q [SLOTS];
-  slot_state_e                   slot_state_d [SLOTS];
-  snp_status_e                   slot_status_q[SLOTS];
-  snp_status_e                   slot_status_d[SLOTS];
-  snp_tag_t                      slot_stag_q  [SLOTS];
-  wr_trk_t                       slot_trk_q   [SLOTS];
+  slot_state_e                  slot_state_q [SLOTS];
+  slot_state_e                  slot_state_d [SLOTS];
+  snp_status_e                  slot_status_q[SLOTS];
+  snp_status_e                  slot_status_d[SLOTS];
+  snp_tag_t                     slot_stag_q  [SLOTS];
+  wr_trk_t                      slot_trk_q   [SLOTS];
 
-  logic         [     SLOTS-1:0] slot_empty;
-  logic         [     SLOTS-1:0] slot_done;
-  logic         [ SLOT_BITS-1:0] alloc_idx;
-  logic         [ SLOT_BITS-1:0] send_idx;
-  logic                          send_valid;
-  logic                          rsp_load;
-  logic         [COUNT_BITS-1:0] admit_count_q;
+  logic         [    SLOTS-1:0] slot_empty;
+  logic         [    SLOTS-1:0] slot_done;
+  logic         [SLOT_BITS-1:0] alloc_idx;
+  logic         [SLOT_BITS-1:0] send_idx;
+  logic                         send_valid;
+  logic                         rsp_load;
 
-  logic                          park;
-  logic                          answer_now;
-  snp_status_e                   answer_status;
+  logic                         park;
+  logic                         answer_now;
+  snp_status_e                  answer_status;
 
-  logic                          rsp_valid_q;
-  snp_rsp_msg_t                  rsp_q;
+  logic                         rsp_valid_q;
+  snp_rsp_msg_t                 rsp_q;
 
   // ==========================================================================
   // Decision
@@ -124,29 +118,13 @@ module agl_snoop_decide
   end
 
   // ==========================================================================
-  // Admission
-  // ==========================================================================
-  // A snoop counts from its admission until its response is loaded, so no
-  // more snoops are in lookup or in a slot than there are slots. The count
-  // falls at the load rather than at the handshake, which leaves it below the
-  // limit for a stream of forced commits while RSP.S has credits.
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      admit_count_q <= '0;
-    end else begin
-      admit_count_q <= admit_count_q + COUNT_BITS'(admit_i) - COUNT_BITS'(rsp_load);
-    end
-  end
-
-  assign admit_ready_o = (admit_count_q < COUNT_BITS'(SLOTS));
-
-  // ==========================================================================
   // Slots
   // ==========================================================================
   // Slots form a ring in decision order, and responses leave from its head.
   // Answers therefore leave in arrival order, and an answer waits only for
-  // older ones, each of which has its own bound.
+  // older ones, each of which has its own bound. The ring has no admission
+  // check. A SNP credit returns only with an answer, so the snoops in lookup,
+  // in slots and in the response register never outnumber SLOTS.
 
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -246,8 +224,6 @@ module agl_snoop_decide
   // Assertions
   // ==========================================================================
 
-  `AGL_ASSERT(a_admit_ready, admit_i |-> admit_ready_o)
-  `AGL_ASSERT(a_admit_count, admit_count_q <= COUNT_BITS'(SLOTS))
   `AGL_ASSERT(a_slot_free, (park || answer_now) |-> slot_empty[alloc_idx])
   `AGL_ASSERT(a_one_outcome, decide_valid_i |-> (park ^ answer_now))
   `AGL_ASSERT(a_force_drop_excl, !(force_o && drop_o))
@@ -255,18 +231,6 @@ module agl_snoop_decide
 
 `ifndef SYNTHESIS
 `ifndef AGL_NO_ASSERT
-  // Slots in use never outnumber admitted snoops
-  logic [COUNT_BITS-1:0] slots_used;
-
-  always_comb begin
-    slots_used = '0;
-    for (int unsigned s = 0; s < SLOTS; s++) begin
-      slots_used = slots_used + COUNT_BITS'(!slot_empty[s]);
-    end
-  end
-
-  `AGL_ASSERT(a_slots_admitted, slots_used <= admit_count_q)
-
   // Retire wait of each parked slot. The answer bound of the unit pauses
   // while a retire is owed past RETIRE_WAIT, because only a missing DAT.O
   // credit, which this unit cannot see, holds a forced commit that long.

@@ -43,7 +43,6 @@ module agl_snoop_hazard
     input fab_tag_t  limit_tag_i,
 
     input  logic         snp_valid_i,
-    output logic         snp_ready_o,
     input  snp_msg_t     snp_i,
     output logic         snp_rsp_valid_o,
     input  logic         snp_rsp_ready_i,
@@ -85,8 +84,7 @@ module agl_snoop_hazard
   localparam int unsigned TRK_BITS = $clog2(WR_TRACKERS);
   // Sizes below 16 records, used by the proofs, keep the CAM in one bank
   localparam int unsigned CAM_BANKS = (LINE_RECORDS >= 16) ? 4 : 1;
-  localparam int unsigned SNP_SLOTS = 12;
-  localparam int unsigned SNP_COUNT_BITS = $clog2(SNP_SLOTS + 2);
+  localparam int unsigned SNP_COUNT_BITS = $clog2(RX_CREDITS + 1);
 
   typedef logic [REC_BITS-1:0] rec_sel_t;
   typedef logic [LINE_RECORDS-1:0] rec_vec_t;
@@ -189,7 +187,6 @@ module agl_snoop_hazard
   logic                            snp_requeue;
   logic                            snp_replace;
   logic                            retire_absorb;
-  logic                            snp_admit_ready;
   logic       [SNP_COUNT_BITS-1:0] snp_count_q;
 
   // Retire event, registered on entry
@@ -324,10 +321,11 @@ module agl_snoop_hazard
   // Lookup pipeline
   // ==========================================================================
   // A snoop takes the lookup port ahead of a closing line. Cycle 1 compares
-  // addresses, cycle 2 qualifies the hits with the state of that cycle.
+  // addresses, cycle 2 qualifies the hits with the state of that cycle. A
+  // snoop is never held at the input, because link credits keep the snoops
+  // in the unit within RX_CREDITS, which the answer ring holds.
 
-  assign snp_ready_o  = snp_admit_ready;
-  assign snp_fire     = snp_valid_i && snp_ready_o;
+  assign snp_fire     = snp_valid_i;
   assign line_ready_o = !snp_fire;
   assign line_fire    = line_valid_i && line_ready_o;
   assign lookup_fire  = snp_fire || line_fire;
@@ -475,12 +473,10 @@ module agl_snoop_hazard
   assign owner_cancel_queued = s2_owner && (s2_state == REC_CANCEL_QUEUED);
 
   agl_snoop_decide #(
-      .SLOTS(SNP_SLOTS)
+      .SLOTS(RX_CREDITS)
   ) u_decide (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .admit_i              (snp_fire),
-      .admit_ready_o        (snp_admit_ready),
       .decide_valid_i       (s2_valid_q),
       .decide_stag_i        (s2_stag_q),
       .decide_trk_i         (query_trk_q),
@@ -867,27 +863,24 @@ module agl_snoop_hazard
   `AGL_ASSERT(a_query_grant_queried, snp_query_grant_o |-> snp_query_valid_o)
   `AGL_ASSERT(a_query_grant_plain, snp_query_grant_o |-> !merging_q[s2_rec_q])
 
-  // Admission leaves one more answer in the RSP.S register
-  `AGL_ASSERT(a_snp_count, snp_count_q <= SNP_COUNT_BITS'(SNP_SLOTS + 1))
+  // Snoops between admission and answer, bounded by the SNP credits
+  `AGL_ASSERT(a_snp_count, snp_count_q <= SNP_COUNT_BITS'(RX_CREDITS))
 
   // Answer bound. A snoop is answered within SNP_UNIT_BOUND counted cycles of
-  // its first cycle at the unit input. With the SNP input register and FIFO
-  // ahead and the RSP.S register behind, that is the limit from SNP arrival
-  // to SNP_RSP of the Interface Specification, section 6. Cycles in which
-  // RSP.S has no credit are not counted, nor cycles in which the ordering
-  // engine owes a retire longer than RETIRE_WAIT of the decision stage,
-  // which only a missing DAT.O credit causes. Answers leave in admission
-  // order, so a ring of ages in that order names the one being answered.
+  // its admission. With the SNP input register and FIFO ahead and the RSP.S
+  // register behind, that is the limit from SNP arrival to SNP_RSP of the
+  // Interface Specification, section 6. Cycles in which RSP.S has no credit
+  // are not counted, nor cycles in which the ordering engine owes a retire
+  // longer than RETIRE_WAIT of the decision stage, which only a missing DAT.O
+  // credit causes. Answers leave in admission order, so a ring of ages in
+  // that order names the one being answered.
   localparam int unsigned SNP_UNIT_BOUND = 13;
   localparam int unsigned BOUND_BITS = 5;
-  localparam int unsigned RING_BITS = $clog2(SNP_SLOTS) + 1;
+  localparam int unsigned RING_BITS = $clog2(RX_CREDITS) + 1;
 
   typedef logic [BOUND_BITS-1:0] bound_age_t;
 
   logic                 bound_count;
-  logic                 input_waiting_q;
-  bound_age_t           input_age_q;
-  bound_age_t           input_age;
   bound_age_t           ring_age_q [2**RING_BITS];
   snp_tag_t             ring_stag_q[2**RING_BITS];
   logic [RING_BITS-1:0] ring_in_q;
@@ -896,26 +889,19 @@ module agl_snoop_hazard
 
   assign bound_count = !(snp_rsp_valid_o && !snp_rsp_ready_i) && !u_decide.retire_late;
   assign rsp_fire    = snp_rsp_valid_o && snp_rsp_ready_i;
-  assign input_age   = input_waiting_q ? input_age_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      input_waiting_q <= 1'b0;
-      input_age_q     <= '0;
-      ring_in_q       <= '0;
-      ring_out_q      <= '0;
+      ring_in_q  <= '0;
+      ring_out_q <= '0;
     end else begin
-      input_waiting_q <= snp_valid_i && !snp_fire;
-      if (snp_valid_i && !snp_fire) begin
-        input_age_q <= input_age + bound_age_t'(bound_count);
-      end
       for (int unsigned e = 0; e < 2 ** RING_BITS; e++) begin
         if (bound_count && (ring_age_q[e] != '1)) begin
           ring_age_q[e] <= ring_age_q[e] + 1'b1;
         end
       end
       if (snp_fire) begin
-        ring_age_q[ring_in_q]  <= input_age + bound_age_t'(bound_count);
+        ring_age_q[ring_in_q]  <= bound_age_t'(bound_count);
         ring_stag_q[ring_in_q] <= snp_i.stag;
         ring_in_q              <= ring_in_q + 1'b1;
       end
@@ -925,7 +911,6 @@ module agl_snoop_hazard
     end
   end
 
-  `AGL_ASSERT(a_snp_input_bound, snp_valid_i |-> (input_age <= bound_age_t'(SNP_UNIT_BOUND)))
   `AGL_ASSERT(a_snp_answer_order, rsp_fire |-> (snp_rsp_o.stag == ring_stag_q[ring_out_q]))
   `AGL_ASSERT(a_snp_answer_bound,
               (ring_out_q != ring_in_q) |-> (ring_age_q[ring_out_q] <= bound_age_t'(SNP_UNIT_BOUND)))

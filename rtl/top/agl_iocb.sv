@@ -218,7 +218,6 @@ module agl_iocb
   logic         rreq_ready;
   rreq_t        rreq;
   logic         snp_valid;
-  logic         snp_ready;
   snp_msg_t     snp;
   logic         snp_rsp_valid;
   logic         snp_rsp_ready;
@@ -431,7 +430,6 @@ module agl_iocb
     .limit_valid_i       (limit_valid),
     .limit_tag_i         (limit_tag),
     .snp_valid_i         (snp_valid),
-    .snp_ready_o         (snp_ready),
     .snp_i               (snp),
     .snp_rsp_valid_o     (snp_rsp_valid),
     .snp_rsp_ready_i     (snp_rsp_ready),
@@ -582,7 +580,6 @@ module agl_iocb
     .wr_age_phase_i   (wr_age_phase),
     .rd_age_phase_i   (rd_age_phase),
     .snp_valid_o      (snp_valid),
-    .snp_ready_i      (snp_ready),
     .snp_o            (snp),
     .rspa_valid_o     (rspa_valid),
     .rspa_o           (rspa),
@@ -794,6 +791,86 @@ module agl_iocb
   `AGL_ASSERT(a_relaxed_snoop_forced, relaxed_snooped |-> (snp_force || snp_query_busy), clk_i,
               rst_n)
   `AGL_COVER(c_relaxed_snoop_merging, relaxed_snooped && relaxed_merging, clk_i, rst_n)
+`endif
+`endif
+
+  // ==========================================================================
+  // Snoop answer bound
+  // ==========================================================================
+  // Checked at the fabric ports. A snoop is exempt only if the credits held
+  // on RSP.S or DAT.O, counted at the ports as returns minus messages, were
+  // zero at the end of some cycle from its SNP_INV to its SNP_RSP. Answers
+  // leave in arrival order, so a ring in that order names the snoop being
+  // answered.
+
+`ifndef SYNTHESIS
+`ifndef AGL_NO_ASSERT
+  localparam int unsigned SNOOP_BOUND = 16;
+  localparam int unsigned SNOOP_RING_BITS = $clog2(RX_CREDITS) + 1;
+  localparam int unsigned SNOOP_RING = 2 ** SNOOP_RING_BITS;
+
+  typedef logic [SNOOP_RING_BITS-1:0] snoop_ring_t;
+
+  logic        [ 7:0] rsps_held_q;
+  logic        [ 7:0] dato_held_q;
+  logic        [ 7:0] rsps_held;
+  logic        [ 7:0] dato_held;
+  logic        [31:0] port_cycle_q;
+  logic        [31:0] snoop_arrival_q[SNOOP_RING];
+  snp_tag_t           snoop_stag_q   [SNOOP_RING];
+  logic               snoop_starved_q[SNOOP_RING];
+  snoop_ring_t        snoop_in_q;
+  snoop_ring_t        snoop_out_q;
+  snoop_ring_t        snoop_held;
+  logic               credit_starved;
+  logic               answer_exempt;
+  logic        [31:0] answer_wait;
+
+  assign rsps_held      = rsps_held_q + 8'(fab_rsps_crd_i) - 8'(fab_rsps_valid_o);
+  assign dato_held      = dato_held_q + 8'(fab_dato_crd_i) - 8'(fab_dato_valid_o);
+  assign credit_starved = (rsps_held == '0) || (dato_held == '0);
+  assign snoop_held     = snoop_in_q - snoop_out_q;
+  assign answer_exempt  = snoop_starved_q[snoop_out_q] || credit_starved;
+  assign answer_wait    = port_cycle_q - snoop_arrival_q[snoop_out_q];
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rsps_held_q  <= '0;
+      dato_held_q  <= '0;
+      port_cycle_q <= '0;
+      snoop_in_q   <= '0;
+      snoop_out_q  <= '0;
+      for (int unsigned e = 0; e < SNOOP_RING; e++) begin
+        snoop_starved_q[e] <= 1'b0;
+      end
+    end else begin
+      rsps_held_q  <= rsps_held;
+      dato_held_q  <= dato_held;
+      port_cycle_q <= port_cycle_q + 1'b1;
+      for (int unsigned e = 0; e < SNOOP_RING; e++) begin
+        if (credit_starved) begin
+          snoop_starved_q[e] <= 1'b1;
+        end
+      end
+      if (fab_snp_valid_i) begin
+        snoop_arrival_q[snoop_in_q] <= port_cycle_q;
+        snoop_stag_q[snoop_in_q]    <= fab_snp_i.stag;
+        snoop_starved_q[snoop_in_q] <= credit_starved;
+        snoop_in_q                  <= snoop_in_q + 1'b1;
+      end
+      if (fab_rsps_valid_o) begin
+        snoop_out_q <= snoop_out_q + 1'b1;
+      end
+    end
+  end
+
+  `AGL_ASSERT(a_snoop_port_held,
+              (32'(snoop_held) + 32'(fab_snp_valid_i)) <= RX_CREDITS, clk_i, rst_n)
+  `AGL_ASSERT(a_snoop_port_order,
+              fab_rsps_valid_o |-> (snoop_held != '0) && (fab_rsps_o.stag == snoop_stag_q[snoop_out_q]),
+              clk_i, rst_n)
+  `AGL_ASSERT(a_snoop_port_bound,
+              fab_rsps_valid_o && !answer_exempt |-> (answer_wait <= SNOOP_BOUND), clk_i, rst_n)
 `endif
 `endif
 
