@@ -1691,6 +1691,12 @@ test_aw_ready_with_w_held              eight 4-beat AWs back to back with WVALID
 test_snoop_bound_full_fifo             16 credits on DAT.O and RSP.S, every SNP credit kept in use, the head's grant held while 24 younger    every ``SNP_RSP`` within 16 cycles of its ``SNP_INV`` (section 6)
                                        strict lines are granted and snooped, the head granted 1 to 12 cycles after a snoop of the next line
 test_snoop_bound_random                as above, with random line counts, hold times, grant delays, snoop orders and strobes                  as above
+test_snoop_bound_after_rsps_lack       16 credits on REQ.W, REQ.R, RSP.S and DAT.O, the head's grant held while 60 strict lines behind it are every ``SNP_RSP`` of a snoop that saw DAT.O and RSP.S credits all its life within 16
+                                       granted a cycle after each request and snooped as soon as a SNP credit is free, no RSP.S credit        cycles of its ``SNP_INV`` (section 6), never more than 8 snoops unanswered and each SNP
+                                       returned from edge 108 until edge 176                                                                  credit after the initial ones in the cycle of its ``SNP_RSP`` (section 3.2),
+                                                                                                                                              ``CANCELLED`` while the head is held
+test_snoop_bound_lack_random           as above, with random RSP.S and DAT.O credit gaps, head hold times, strict and relaxed lines, strobes  as above, with both ``CANCELLED`` and forced ``RELEASED`` answers among the snoops that
+                                       and snoop targets                                                                                      saw credits
 test_reissue_order_writes              three relaxed writes of rising age retried youngest first, 16-line bursts on REQ.W, ``CRD_GRANT``      each credited request and ``CRD_RETURN`` against the oldest request retried 16 cycles
                                        messages 0, 3 and 8 cycles apart                                                                       before its ``CRD_GRANT`` (section 3.5, rule 6)
 test_reissue_order_reads               the same with three reads and ``READ`` messages streaming on REQ.R                                     as above

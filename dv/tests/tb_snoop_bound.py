@@ -7,8 +7,8 @@ import heapq
 import cocotb
 
 from env import NODE_ID, Env
-from home import (HELD, REQ_GRANT_FULL, REQ_GRANT_PART, RSPA_GRANT, SNP_CANCELLED, SNP_RELEASED,
-                  HomeConfig, HomeNode)
+from home import (CRD_BITS, HELD, REQ_GRANT_FULL, REQ_GRANT_PART, RSPA_GRANT, SNP_CANCELLED, SNP_RELEASED,
+                  VALID_BITS, HomeConfig, HomeNode)
 from refmodel import BURST_INCR, LINE_BYTES, RESP_OKAY
 from tb_control import check, line_of, offset
 
@@ -368,4 +368,285 @@ async def test_snoop_bound_random(dut):
         page += 1 + strict_lines + relaxed_lines
     await env.drain()
     checker.final_check()
+    await env.finish()
+
+
+# ============================================================================
+# Snoops after a lack of RSP.S or DAT.O credits
+# ============================================================================
+
+# Credits the home advertises on REQ.W, REQ.R, RSP.S and DAT.O
+LACK_CREDITS = 16
+
+# Directed case: the head is held while strict lines behind it are snooped, and the home frees
+# no RSP.S place from edge 108 to edge 175
+LACK_LINES = 60
+LACK_IDS = (2, 3, 4, 5)
+LACK_START = 108
+LACK_END = 176
+LACK_HEAD_RELEASE = 600
+
+# Random case: rounds of a held head with strict and relaxed lines behind it, and credit gaps
+# on RSP.S, DAT.O or both at random spacing
+GAP_ROUNDS = 6
+GAP_STRICT = (12, 40)
+GAP_RELAXED = (0, 12)
+GAP_HOLD = (80, 300)
+GAP_SPACING = (20, 160)
+GAP_LENGTH = (4, 70)
+GAP_LANES = (("rsps",), ("dato",), ("rsps", "dato"))
+
+
+class LackHome(StormHome):
+    """Storm home that frees no RSP.S or DAT.O place while a credit gap is open.
+
+    A gap is (first edge, end edge, lanes). The directed test sets one gap, and
+    the random test gives `next_gap`, which draws the next gap once the last
+    has ended.
+    """
+
+    def reset(self):
+        super().reset()
+        self.gap = (0, 0, ())
+        self.next_gap = None
+        self.gap_log = getattr(self, "gap_log", [])
+
+    def _starved(self, link, lane):
+        if self.next_gap is not None and self.now >= self.gap[1]:
+            self.gap = self.next_gap(self.now)
+            self.gap_log.append(self.gap)
+        first, end, lanes = self.gap
+        return lane in lanes and first <= self.now < end
+
+
+class LackBound(SnoopBound):
+    """Section 6 bound for every snoop whose life saw DAT.O and RSP.S credits, and the SNP credit
+    rule of section 3.2.
+
+    A cycle lacks credits when the bridge's DAT.O or RSP.S counter is zero at
+    its end, counted at the ports as credits returned less messages sent. A
+    snoop is exempt from the bound when any cycle from its arrival to its
+    answer lacks credits. The SNP credit pulses never pass RX_CREDITS plus the
+    SNP_RSP messages sent, so no more than RX_CREDITS snoops are ever
+    unanswered. Once the initial credits are out and every SNP_RSP so far has
+    its credit back, each pulse comes in the cycle of its SNP_RSP.
+    """
+
+    def __init__(self, env, home, names):
+        super().__init__(env, home, names)
+        self.dut = env.dut
+        self.credit_pulses = 0
+        self.answers = 0
+        self.most_open = 0
+        self.late = []
+        self.credit_faults = []
+        self.pairing_faults = []
+        self.paired = None
+        self.open_faults = []
+
+    def _sample(self):
+        # Credit counters at the end of the previous cycle, less the messages sent in it that
+        # the home samples in this step
+        cycle = self.env.cycle - 1
+        given = self.home.link.given
+        valid = int(self.dut.bridge_valid.value)
+        if any(given[lane] - bool(valid & VALID_BITS[lane]) <= 0 for lane in ("dato", "rsps")):
+            self.starved.append(cycle)
+        answer = bool(valid & VALID_BITS["rsps"])
+        pulse = bool(int(self.dut.bridge_crd.value) & CRD_BITS["snp"])
+        self.answers += answer
+        self.credit_pulses += pulse
+        if self.credit_pulses > SNP_CREDITS + self.answers:
+            self.credit_faults.append(
+                f"SNP credit pulse in cycle {cycle} is credit {self.credit_pulses}, but only "
+                f"{self.answers} SNP_RSP messages had been sent after the {SNP_CREDITS} initial credits")
+        elif self.paired is not None and pulse != answer:
+            seen = "SNP_RSP without a SNP credit pulse" if answer else "SNP credit pulse without a SNP_RSP"
+            self.pairing_faults.append(f"cycle {cycle}: {seen} after the initial credits were out")
+        if self.paired is None and self.credit_pulses == SNP_CREDITS + self.answers:
+            self.paired = cycle
+
+    def _home_message(self, lane, msg):
+        super()._home_message(lane, msg)
+        if lane == "snp":
+            self.most_open = max(self.most_open, len(self.open))
+            if len(self.open) > SNP_CREDITS:
+                self.open_faults.append(f"cycle {self.home.now}: {len(self.open)} snoops unanswered, more than the "
+                                        f"{SNP_CREDITS} SNP credits")
+
+    def _violation(self, snoop, wait):
+        # Judged at the end, once every lack of credits is known
+        self.late.append(snoop)
+
+    def _report(self, snoop):
+        status = "CANCELLED" if snoop.status == SNP_CANCELLED else "RELEASED"
+        commit = f", COMMIT of the line in cycle {snoop.commit}" if snoop.commit is not None else ""
+        return (f"SNP_INV tag {snoop.stag} for {self.name(snoop.line)} arrived in cycle {snoop.arrival} with "
+                f"{snoop.ahead} snoops unanswered ahead of it, SNP_RSP {status} in cycle {snoop.answer}, "
+                f"{snoop.answer - snoop.arrival} cycles against the bound of {SNOOP_BOUND}{commit}")
+
+    def final_check(self, forced_needed):
+        check(not self.open, f"end: {len(self.open)} snoops never answered")
+        check(self.snoops, "no snoop was sent, so the bound was never checked")
+        lacked = set(self.starved)
+        exempt = []
+        covered = []
+        for snoop in self.snoops:
+            met = any(cycle in lacked for cycle in range(snoop.arrival, snoop.answer + 1))
+            (exempt if met else covered).append(snoop)
+
+        # Snoops with credits that arrived while a snoop that met a lack was unanswered
+        last = max(snoop.answer for snoop in self.snoops) + 2
+        waiting = [0] * last
+        for snoop in exempt:
+            waiting[snoop.arrival + 1] += 1
+            waiting[snoop.answer + 1] -= 1
+        for cycle in range(1, last):
+            waiting[cycle] += waiting[cycle - 1]
+        behind = [snoop for snoop in covered if waiting[snoop.arrival]]
+
+        excused = {id(snoop) for snoop in exempt}
+        late = [snoop for snoop in self.late if id(snoop) not in excused]
+        worst = max((snoop.answer - snoop.arrival for snoop in covered), default=0)
+        forced = [snoop for snoop in covered if snoop.status == SNP_RELEASED and snoop.commit is not None]
+        cancelled = [snoop for snoop in covered if snoop.status == SNP_CANCELLED]
+        self.log.info("snoop bound: %d snoops, %d met a lack of DAT.O or RSP.S credits, %d with credits (%d "
+                      "CANCELLED, %d RELEASED after a COMMIT), %d of them arrived while a snoop that met a lack "
+                      "was unanswered, longest with credits %d cycles, longest of all %d cycles, at most %d "
+                      "unanswered, %d SNP credit pulses for %d SNP_RSP, pulses paired with SNP_RSP from cycle %s",
+                      len(self.snoops), len(exempt), len(covered), len(cancelled), len(forced), len(behind), worst,
+                      max(snoop.answer - snoop.arrival for snoop in self.snoops), self.most_open,
+                      self.credit_pulses, self.answers, self.paired)
+
+        problems = []
+        if late:
+            for snoop in late[:4]:
+                self.log.error("snoop bound: %s", self._report(snoop))
+            problems.append(f"{len(late)} of {len(covered)} snoops with credits answered later than {SNOOP_BOUND} "
+                            f"cycles after arrival, longest {worst}, the first: {self._report(late[0])}")
+        if self.credit_faults:
+            problems.append(f"{len(self.credit_faults)} SNP credits came back before their SNP_RSP, the first: "
+                            f"{self.credit_faults[0]}")
+        if self.pairing_faults:
+            problems.append(f"the SNP credit pulse and the SNP_RSP came apart in {len(self.pairing_faults)} cycles, "
+                            f"the first: {self.pairing_faults[0]}")
+        if self.open_faults:
+            problems.append(f"{len(self.open_faults)} snoops sent beyond the SNP credits, the first: "
+                            f"{self.open_faults[0]}")
+        if self.credit_pulses != SNP_CREDITS + self.answers:
+            problems.append(f"end: {self.credit_pulses} SNP credit pulses for {self.answers} SNP_RSP messages, "
+                            f"expected {SNP_CREDITS} more pulses than messages")
+        if problems:
+            raise AssertionError("; ".join(problems))
+
+        check(self.paired is not None, "the SNP credit pulses never caught up with the SNP_RSP messages")
+
+        check(exempt, "no snoop met a lack of DAT.O or RSP.S credits, so the case was not reached")
+        check(behind, "no snoop with credits arrived while a snoop that met a lack was unanswered, so the case "
+              "was not reached")
+        check(cancelled, "no snoop with credits was answered CANCELLED")
+        if forced_needed:
+            check(forced, "no snoop with credits was answered RELEASED after a COMMIT of its line")
+
+
+async def lack_test(dut, config):
+    env = Env(dut, cocotb.RANDOM_SEED, config, writer="raw", max_cycles=MAX_CYCLES)
+    home = LackHome(dut, env.ref, config, env.seed, NODE_ID, bool(env.merge_en), env.log)
+    home.trace = env.trace
+    home.link.depth = {lane: LACK_CREDITS for lane in ("reqw", "reqr", "rsps", "dato")}
+    env.home = home
+    checker = LackBound(env, home, home.names)
+    await env.start()
+    await env.until(lambda: int(dut.bridge_link_active.value), 50)
+    await env.apb.write(offset("TIMEOUT"), 0)
+    return env, home, checker
+
+
+async def lack_round(env, home, first_page, strict_lines, relaxed_lines, hold, partial):
+    """A held strict head, then strict and relaxed lines in random order on IDs 2 to 5."""
+    rng = env.rng
+    kinds = [False] * strict_lines + [True] * relaxed_lines
+    rng.shuffle(kinds)
+    head = line_of(BASE + first_page * PAGE)
+    home.names.clear()
+    home.names[head] = (0, "H")
+    home.hold(head)
+    events = [one_line(env, head * LINE_BYTES, STRICT_ID)]
+    for index, relaxed in enumerate(kinds, start=1):
+        line = line_of(BASE + (first_page + index) * PAGE)
+        home.names[line] = (index, f"{'relaxed' if relaxed else 'strict'} {index}")
+        events.append(one_line(env, line * LINE_BYTES, rng.choice(LACK_IDS), relaxed, rng.random() < partial))
+
+    await env.wait_cycles(hold)
+    check(home.release(head) == 1, f"head line 0x{head:x} was not held at the home")
+    for event in events:
+        resp = await event.wait()
+        check(resp == RESP_OKAY, f"BRESP {resp}")
+
+
+@cocotb.test()
+async def test_snoop_bound_after_rsps_lack(dut):
+    # Rule tested: section 6, a snoop that arrives once a lack of RSP.S credits has passed is
+    # answered within 16 cycles while the home spends every SNP credit at once, and section 3.2,
+    # a SNP credit comes back only with the SNP_RSP of its snoop
+    config = HomeConfig(grant_latency=(1, 1), comp_latency=(4, 12))
+    env, home, checker = await lack_test(dut, config)
+    home.gap = (LACK_START, LACK_END, ("rsps",))
+    head = line_of(BASE)
+    home.names[head] = (0, "H")
+    home.hold(head)
+    home.storm = True
+    events = [one_line(env, head * LINE_BYTES, STRICT_ID)]
+    for index in range(1, LACK_LINES + 1):
+        line = line_of(BASE + index * PAGE)
+        home.names[line] = (index, f"X{index}")
+        events.append(one_line(env, line * LINE_BYTES, LACK_IDS[index % len(LACK_IDS)]))
+
+    await env.until(lambda: home.now >= LACK_HEAD_RELEASE, LACK_HEAD_RELEASE)
+    check(home.release(head) == 1, f"head line 0x{head:x} was not held at the home")
+    released = home.now
+    for event in events:
+        resp = await event.wait()
+        check(resp == RESP_OKAY, f"BRESP {resp}")
+    home.storm = False
+    await env.drain()
+    checker.final_check(forced_needed=False)
+
+    # Lines behind a held head are not eligible, so every snoop before the release cancels
+    early = [snoop for snoop in checker.snoops if snoop.answer < released]
+    check(early, "no snoop was answered while the head was held")
+    released_early = [snoop for snoop in early if snoop.status != SNP_CANCELLED]
+    check(not released_early, f"{len(released_early)} snoops answered RELEASED while the head was held, the "
+          f"first: {checker._report(released_early[0]) if released_early else ''}")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_snoop_bound_lack_random(dut):
+    # Rule tested: section 6 and section 3.2 as above, over random credit gaps on RSP.S and DAT.O,
+    # random snoop targets, and both forced and cancelled answers
+    config = HomeConfig(grant_latency=(1, 3), comp_latency=(4, 12))
+    env, home, checker = await lack_test(dut, config)
+    rng = env.rng
+
+    def next_gap(now):
+        first = now + rng.randint(*GAP_SPACING)
+        return (first, first + rng.randint(*GAP_LENGTH), rng.choice(GAP_LANES))
+
+    home.next_gap = next_gap
+    home.random_pick = True
+    home.storm = True
+    page = 0
+    for _ in range(GAP_ROUNDS):
+        strict_lines = rng.randint(*GAP_STRICT)
+        relaxed_lines = rng.randint(*GAP_RELAXED)
+        await lack_round(env, home, page, strict_lines, relaxed_lines, rng.randint(*GAP_HOLD),
+                         rng.choice(RANDOM_PARTIAL))
+        page += 1 + strict_lines + relaxed_lines
+    home.storm = False
+    home.next_gap = None
+    home.gap = (0, 0, ())
+    await env.drain()
+    env.log.info("credit gaps: %d, the first %s", len(home.gap_log), home.gap_log[:3])
+    checker.final_check(forced_needed=True)
     await env.finish()
