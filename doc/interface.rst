@@ -276,6 +276,15 @@ counter is above zero and decrements the counter on each message. A credit
 return pulse increments it. A receiver returns at most one credit per cycle
 per lane.
 
+The bridge's own counters lag its ports. A credit return pulse in cycle c can
+be spent from cycle c+2 on. The credit of a ``COMMIT`` is spent when the
+commit is selected, three cycles before the message is on DAT.O, and the
+credit of a ``SNP_RSP`` one cycle before the message is on RSP.S. At the
+start of cycle c the bridge's DAT.O counter therefore holds the credits
+returned up to cycle c-2 less the ``COMMIT`` messages sent up to cycle c+2,
+and its RSP.S counter the credits returned up to cycle c-2 less the
+``SNP_RSP`` messages sent up to cycle c.
+
 Every counter is zero after reset. ``fab_link_active_o`` is set one cycle
 after the bridge leaves reset and stays set until the next reset. The bridge
 returns ``RX_CREDITS`` (8) initial credits on each of SNP, RSP.A, RSP.C and
@@ -857,11 +866,10 @@ waiting on each other. For the cycle of its decision the snoop locks its
 record out of the commit selection.
 
 The ``SNP_RSP`` of a snoop leaves at most 16 cycles after the cycle in which
-its ``SNP_INV`` arrived, provided DAT.O and RSP.S have credits throughout.
-A lane has credits in a cycle when the bridge's credit counter of that lane
-(section 3.2), taken at the ports as the credits returned minus the messages
-sent, is above zero at the end of the cycle. The condition covers every cycle
-from the one in which the ``SNP_INV`` arrives to the one in which the
+its ``SNP_INV`` arrived, provided DAT.O and RSP.S have credits throughout. A
+lane has credits in a cycle when the bridge's counter of that lane is above
+zero at the start of the cycle (section 3.2). The condition covers every
+cycle from the one in which the ``SNP_INV`` arrives to the one before the
 ``SNP_RSP`` leaves.
 
 7. Ordering Where Requests Meet

@@ -797,11 +797,10 @@ module agl_iocb
   // ==========================================================================
   // Snoop answer bound
   // ==========================================================================
-  // Checked at the fabric ports. A snoop is exempt only if the credits held
-  // on RSP.S or DAT.O, counted at the ports as returns minus messages, were
-  // zero at the end of some cycle from its SNP_INV to its SNP_RSP. Answers
-  // leave in arrival order, so a ring in that order names the snoop being
-  // answered.
+  // Checked at the fabric ports. A snoop is exempt only if the bridge's
+  // credit counter of RSP.S or DAT.O was zero at the start of some cycle from
+  // the one of its SNP_INV to the one before its SNP_RSP. Answers leave in
+  // arrival order, so a ring in that order names the snoop being answered.
 
 `ifndef SYNTHESIS
 `ifndef AGL_NO_ASSERT
@@ -811,10 +810,6 @@ module agl_iocb
 
   typedef logic [SNOOP_RING_BITS-1:0] snoop_ring_t;
 
-  logic        [ 7:0] rsps_held_q;
-  logic        [ 7:0] dato_held_q;
-  logic        [ 7:0] rsps_held;
-  logic        [ 7:0] dato_held;
   logic        [31:0] port_cycle_q;
   logic        [31:0] snoop_arrival_q[SNOOP_RING];
   snp_tag_t           snoop_stag_q   [SNOOP_RING];
@@ -826,17 +821,13 @@ module agl_iocb
   logic               answer_exempt;
   logic        [31:0] answer_wait;
 
-  assign rsps_held      = rsps_held_q + 8'(fab_rsps_crd_i) - 8'(fab_rsps_valid_o);
-  assign dato_held      = dato_held_q + 8'(fab_dato_crd_i) - 8'(fab_dato_valid_o);
-  assign credit_starved = (rsps_held == '0) || (dato_held == '0);
+  assign credit_starved = !snp_rsp_ready || !dato_credit;
   assign snoop_held     = snoop_in_q - snoop_out_q;
-  assign answer_exempt  = snoop_starved_q[snoop_out_q] || credit_starved;
+  assign answer_exempt  = snoop_starved_q[snoop_out_q];
   assign answer_wait    = port_cycle_q - snoop_arrival_q[snoop_out_q];
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      rsps_held_q  <= '0;
-      dato_held_q  <= '0;
       port_cycle_q <= '0;
       snoop_in_q   <= '0;
       snoop_out_q  <= '0;
@@ -844,8 +835,6 @@ module agl_iocb
         snoop_starved_q[e] <= 1'b0;
       end
     end else begin
-      rsps_held_q  <= rsps_held;
-      dato_held_q  <= dato_held;
       port_cycle_q <= port_cycle_q + 1'b1;
       for (int unsigned e = 0; e < SNOOP_RING; e++) begin
         if (credit_starved) begin
