@@ -865,12 +865,11 @@ behind an uncommitted older write is cancelled, which keeps two bridges from
 waiting on each other. For the cycle of its decision the snoop locks its
 record out of the commit selection.
 
-The ``SNP_RSP`` of a snoop leaves at most 16 cycles after the cycle in which
-its ``SNP_INV`` arrived, provided DAT.O and RSP.S have credits throughout. A
-lane has credits in a cycle when the bridge's counter of that lane is above
-zero at the start of the cycle (section 3.2). The condition covers every
-cycle from the one in which the ``SNP_INV`` arrives to the one before the
-``SNP_RSP`` leaves.
+The ``SNP_RSP`` of a snoop whose ``SNP_INV`` arrives in cycle a leaves by
+cycle a+16, provided DAT.O and RSP.S have credits in every cycle from a to
+a+15 that comes before the ``SNP_RSP``. A lane has credits in a cycle when
+the bridge's counter of that lane is above zero at the start of the cycle
+(section 3.2).
 
 7. Ordering Where Requests Meet
 ===============================
@@ -1699,12 +1698,16 @@ test_aw_ready_with_w_held              eight 4-beat AWs back to back with WVALID
 test_snoop_bound_full_fifo             16 credits on DAT.O and RSP.S, every SNP credit kept in use, the head's grant held while 24 younger    every ``SNP_RSP`` within 16 cycles of its ``SNP_INV`` (section 6)
                                        strict lines are granted and snooped, the head granted 1 to 12 cycles after a snoop of the next line
 test_snoop_bound_random                as above, with random line counts, hold times, grant delays, snoop orders and strobes                  as above
-test_snoop_bound_after_rsps_lack       16 credits on REQ.W, REQ.R, RSP.S and DAT.O, the head's grant held while 60 strict lines behind it are every ``SNP_RSP`` of a snoop that saw DAT.O and RSP.S credits all its life within 16
-                                       granted a cycle after each request and snooped as soon as a SNP credit is free, no RSP.S credit        cycles of its ``SNP_INV`` (section 6), never more than 8 snoops unanswered and each SNP
-                                       returned from edge 108 until edge 176                                                                  credit after the initial ones in the cycle of its ``SNP_RSP`` (section 3.2),
-                                                                                                                                              ``CANCELLED`` while the head is held
-test_snoop_bound_lack_random           as above, with random RSP.S and DAT.O credit gaps, head hold times, strict and relaxed lines, strobes  as above, with both ``CANCELLED`` and forced ``RELEASED`` answers among the snoops that
-                                       and snoop targets                                                                                      saw credits
+test_snoop_bound_after_rsps_lack       16 credits on REQ.W, REQ.R, RSP.S and DAT.O, the head's grant held while 60 strict lines behind it are every ``SNP_RSP`` of a snoop that the credit condition of section 6 covers within 16
+                                       granted a cycle after each request and snooped as soon as a SNP credit is free, no RSP.S credit        cycles of its ``SNP_INV``, never more than 8 snoops unanswered and each SNP credit after
+                                       returned from edge 108 until edge 176                                                                  the initial ones in the cycle of its ``SNP_RSP`` (section 3.2), ``CANCELLED`` while the
+                                                                                                                                              head is held
+test_snoop_bound_lack_random           as above, with random RSP.S and DAT.O credit gaps, head hold times, strict and relaxed lines, strobes  as above, with both ``CANCELLED`` and forced ``RELEASED`` answers among the covered
+                                       and snoop targets                                                                                      snoops
+test_snoop_bound_scarce_dato           2 DAT.O credits, each returned in the cycle after its ``COMMIT``, and 16 on REQ.W, REQ.R and RSP.S,    every ``SNP_RSP`` of a covered snoop within 16 cycles of its ``SNP_INV``, with the DAT.O
+                                       four rounds of a held head with 16 strict and 16 relaxed lines behind it in random order, granted a    and RSP.S counters of section 3.2 rebuilt from the ports, no ``COMMIT`` or ``SNP_RSP``
+                                       cycle after each request and snooped as soon as a SNP credit is free                                   whose credit was spent at a zero counter, SNP credits as above, and some snoops exempt
+                                                                                                                                              by a zero counter while credits returned less messages sent stay above zero
 test_reissue_order_writes              three relaxed writes of rising age retried youngest first, 16-line bursts on REQ.W, ``CRD_GRANT``      each credited request and ``CRD_RETURN`` against the oldest request retried 16 cycles
                                        messages 0, 3 and 8 cycles apart                                                                       before its ``CRD_GRANT`` (section 3.5, rule 6)
 test_reissue_order_reads               the same with three reads and ``READ`` messages streaming on REQ.R                                     as above

@@ -144,6 +144,74 @@ class StormHome(HomeNode):
 # Bound checker
 # ============================================================================
 
+# Lanes whose credits the bound depends on
+BOUND_LANES = ("dato", "rsps")
+
+
+class CreditCounters:
+    """DAT.O and RSP.S counters of section 3.2 at the start of each cycle, rebuilt from port events.
+
+    At the start of cycle c the DAT.O counter holds the credits returned up to
+    cycle c-2 less the COMMIT messages sent up to cycle c+2, and the RSP.S
+    counter the credits returned up to c-2 less the SNP_RSP messages sent up
+    to c. The COMMIT term looks ahead, so the counters are built after the run.
+    """
+
+    def __init__(self, returns, sent):
+        events = [cycle for lane in BOUND_LANES for table in (returns, sent) for cycle in table[lane]]
+        self.size = max(events, default=0) + 8
+        self.returned = {lane: self._running(returns[lane]) for lane in BOUND_LANES}
+        self.sent = {lane: self._running(sent[lane]) for lane in BOUND_LANES}
+        self.commits = sent["dato"]
+        self.answers = sent["rsps"]
+        lacking = [int(self.dato(cycle) <= 0 or self.rsps(cycle) <= 0) for cycle in range(self.size)]
+        self.lacking = self._running_counts(lacking)
+
+    def _running(self, cycles):
+        counts = [0] * self.size
+        for cycle in cycles:
+            counts[cycle] += 1
+        return self._running_counts(counts)
+
+    @staticmethod
+    def _running_counts(counts):
+        total = 0
+        running = []
+        for count in counts:
+            total += count
+            running.append(total)
+        return running
+
+    def _upto(self, table, cycle):
+        if cycle < 0:
+            return 0
+        return table[min(cycle, self.size - 1)]
+
+    def dato(self, cycle):
+        return self._upto(self.returned["dato"], cycle - 2) - self._upto(self.sent["dato"], cycle + 2)
+
+    def rsps(self, cycle):
+        return self._upto(self.returned["rsps"], cycle - 2) - self._upto(self.sent["rsps"], cycle)
+
+    def lacks(self, first, end):
+        """True when a counter is zero at the start of some cycle from first to end-1."""
+        if end <= first:
+            return False
+        return self._upto(self.lacking, end - 1) - self._upto(self.lacking, first - 1) > 0
+
+    def spend_faults(self):
+        """Messages whose credit was spent while its counter was zero.
+
+        A COMMIT on DAT.O in cycle m spent its credit in cycle m-3, and a
+        SNP_RSP on RSP.S in cycle a in cycle a-1.
+        """
+        faults = [f"COMMIT in cycle {cycle} with a DAT.O counter of {self.dato(cycle - 3)} at the start of "
+                  f"cycle {cycle - 3}" for cycle in self.commits if self.dato(cycle - 3) <= 0]
+        faults += [f"SNP_RSP in cycle {cycle} with an RSP.S counter of {self.rsps(cycle - 1)} at the start of "
+                   f"cycle {cycle - 1}" for cycle in self.answers if self.rsps(cycle - 1) <= 0]
+        return faults
+
+
 class Snoop:
     __slots__ = ("stag", "line", "arrival", "ahead", "answer", "status", "commit")
 
@@ -162,6 +230,9 @@ class SnoopBound:
 
     Cycles are port cycles. A SNP_INV the home drives at edge E arrives in
     cycle E, and a SNP_RSP it samples at edge E left the bridge in cycle E-1.
+    The bound covers a snoop when the DAT.O and RSP.S counters of section 3.2
+    are above zero at the start of every cycle from its arrival to the cycle
+    before its SNP_RSP.
     """
 
     def __init__(self, env, home, names):
@@ -172,7 +243,8 @@ class SnoopBound:
         self.open = {}
         self.snoops = []
         self.violations = []
-        self.starved = []
+        self.returns = {lane: [] for lane in BOUND_LANES}
+        self.sent = {lane: [] for lane in BOUND_LANES}
         self.commits = {}
         self.grants = {}
         self.record_lines = {}
@@ -185,10 +257,11 @@ class SnoopBound:
         return f"line 0x{line:x} ({label[1]})" if label else f"line 0x{line:x}"
 
     def _sample(self):
-        # Credits the bridge holds on DAT.O and RSP.S after the previous cycle
-        given = self.home.link.given
-        if given["dato"] <= 0 or given["rsps"] <= 0:
-            self.starved.append(self.env.cycle - 1)
+        # Credit returns the home drove in the previous cycle
+        cycle = self.env.cycle - 1
+        for lane in BOUND_LANES:
+            if int(getattr(self.env.dut, lane + "_crd").value):
+                self.returns[lane].append(cycle)
 
     def _home_message(self, lane, msg):
         cycle = self.home.now
@@ -211,8 +284,10 @@ class SnoopBound:
         if lane == "reqw" and msg["op"] in (REQ_GRANT_FULL, REQ_GRANT_PART):
             self.record_lines[msg["tag"]] = msg["addr"]
         elif lane == "dato":
+            self.sent["dato"].append(cycle)
             self.commits.setdefault(msg["addr"], []).append(cycle)
         elif lane == "rsps":
+            self.sent["rsps"].append(cycle)
             snoop = self.open.pop(msg["stag"], None)
             if snoop is None:
                 raise AssertionError(f"cycle {cycle}: SNP_RSP for snoop tag {msg['stag']}, which is not open")
@@ -242,10 +317,13 @@ class SnoopBound:
     def final_check(self):
         check(not self.open, f"end: {len(self.open)} snoops never answered")
         check(self.snoops, "no snoop was sent, so the bound was never checked")
-        windows = [snoop for snoop in self.snoops
-                   if any(snoop.arrival <= cycle <= snoop.answer for cycle in self.starved)]
-        check(not windows, f"{len(windows)} snoops waited while DAT.O or RSP.S had no credit, where the bound does "
-              f"not apply, the first arrived in cycle {windows[0].arrival if windows else 0}")
+        counters = CreditCounters(self.returns, self.sent)
+        faults = counters.spend_faults()
+        check(not faults, f"{len(faults)} messages sent without a credit by the counters of section 3.2, the "
+              f"first: {faults[0] if faults else ''}")
+        windows = [snoop for snoop in self.snoops if counters.lacks(snoop.arrival, snoop.answer)]
+        check(not windows, f"{len(windows)} snoops waited while the DAT.O or RSP.S counter was zero, where the "
+              f"bound does not apply, the first arrived in cycle {windows[0].arrival if windows else 0}")
         forced = [snoop for snoop in self.snoops
                   if snoop.status == SNP_RELEASED and snoop.commit is not None and snoop.ahead >= QUEUED_AHEAD]
         worst = max(snoop.answer - snoop.arrival for snoop in self.snoops)
@@ -396,6 +474,14 @@ GAP_SPACING = (20, 160)
 GAP_LENGTH = (4, 70)
 GAP_LANES = (("rsps",), ("dato",), ("rsps", "dato"))
 
+# Scarce case: two DAT.O credits, each returned in the cycle after its COMMIT, so the port
+# ledger stays above zero while forced commits queue and the section 3.2 counter reaches zero
+SCARCE_DATO = 2
+SCARCE_ROUNDS = 4
+SCARCE_STRICT = 16
+SCARCE_RELAXED = 16
+SCARCE_HOLD = 150
+
 
 class LackHome(StormHome):
     """Storm home that frees no RSP.S or DAT.O place while a credit gap is open.
@@ -420,21 +506,23 @@ class LackHome(StormHome):
 
 
 class LackBound(SnoopBound):
-    """Section 6 bound for every snoop whose life saw DAT.O and RSP.S credits, and the SNP credit
-    rule of section 3.2.
+    """Section 6 bound for every snoop that the credit condition covers, and the SNP credit rule of
+    section 3.2.
 
-    A cycle lacks credits when the bridge's DAT.O or RSP.S counter is zero at
-    its end, counted at the ports as credits returned less messages sent. A
-    snoop is exempt from the bound when any cycle from its arrival to its
-    answer lacks credits. The SNP credit pulses never pass RX_CREDITS plus the
-    SNP_RSP messages sent, so no more than RX_CREDITS snoops are ever
-    unanswered. Once the initial credits are out and every SNP_RSP so far has
-    its credit back, each pulse comes in the cycle of its SNP_RSP.
+    A snoop is exempt from the bound when the DAT.O or RSP.S counter of
+    section 3.2 is zero at the start of a cycle from its arrival to the cycle
+    before its answer. The port ledger (credits returned less messages sent at
+    the end of a cycle) is kept only to show which snoops it would not exempt.
+    The SNP credit pulses never pass RX_CREDITS plus the SNP_RSP messages
+    sent, so no more than RX_CREDITS snoops are ever unanswered. Once the
+    initial credits are out and every SNP_RSP so far has its credit back, each
+    pulse comes in the cycle of its SNP_RSP.
     """
 
     def __init__(self, env, home, names):
         super().__init__(env, home, names)
         self.dut = env.dut
+        self.ledger_lacks = []
         self.credit_pulses = 0
         self.answers = 0
         self.most_open = 0
@@ -445,13 +533,15 @@ class LackBound(SnoopBound):
         self.open_faults = []
 
     def _sample(self):
-        # Credit counters at the end of the previous cycle, less the messages sent in it that
-        # the home samples in this step
+        super()._sample()
+
+        # Port ledger at the end of the previous cycle, less the messages sent in it that the
+        # home samples in this step
         cycle = self.env.cycle - 1
         given = self.home.link.given
         valid = int(self.dut.bridge_valid.value)
-        if any(given[lane] - bool(valid & VALID_BITS[lane]) <= 0 for lane in ("dato", "rsps")):
-            self.starved.append(cycle)
+        if any(given[lane] - bool(valid & VALID_BITS[lane]) <= 0 for lane in BOUND_LANES):
+            self.ledger_lacks.append(cycle)
         answer = bool(valid & VALID_BITS["rsps"])
         pulse = bool(int(self.dut.bridge_crd.value) & CRD_BITS["snp"])
         self.answers += answer
@@ -485,15 +575,20 @@ class LackBound(SnoopBound):
                 f"{snoop.ahead} snoops unanswered ahead of it, SNP_RSP {status} in cycle {snoop.answer}, "
                 f"{snoop.answer - snoop.arrival} cycles against the bound of {SNOOP_BOUND}{commit}")
 
-    def final_check(self, forced_needed):
+    def final_check(self, forced_needed, ledger_reach=False):
         check(not self.open, f"end: {len(self.open)} snoops never answered")
         check(self.snoops, "no snoop was sent, so the bound was never checked")
-        lacked = set(self.starved)
+        counters = CreditCounters(self.returns, self.sent)
         exempt = []
         covered = []
         for snoop in self.snoops:
-            met = any(cycle in lacked for cycle in range(snoop.arrival, snoop.answer + 1))
-            (exempt if met else covered).append(snoop)
+            window_end = min(snoop.answer, snoop.arrival + SNOOP_BOUND)
+            (exempt if counters.lacks(snoop.arrival, window_end) else covered).append(snoop)
+
+        # Exempt snoops that the port ledger would have held to the bound
+        ledger = set(self.ledger_lacks)
+        ledger_held = [snoop for snoop in exempt
+                       if not any(cycle in ledger for cycle in range(snoop.arrival, snoop.answer + 1))]
 
         # Snoops with credits that arrived while a snoop that met a lack was unanswered
         last = max(snoop.answer for snoop in self.snoops) + 2
@@ -510,15 +605,20 @@ class LackBound(SnoopBound):
         worst = max((snoop.answer - snoop.arrival for snoop in covered), default=0)
         forced = [snoop for snoop in covered if snoop.status == SNP_RELEASED and snoop.commit is not None]
         cancelled = [snoop for snoop in covered if snoop.status == SNP_CANCELLED]
-        self.log.info("snoop bound: %d snoops, %d met a lack of DAT.O or RSP.S credits, %d with credits (%d "
-                      "CANCELLED, %d RELEASED after a COMMIT), %d of them arrived while a snoop that met a lack "
-                      "was unanswered, longest with credits %d cycles, longest of all %d cycles, at most %d "
-                      "unanswered, %d SNP credit pulses for %d SNP_RSP, pulses paired with SNP_RSP from cycle %s",
-                      len(self.snoops), len(exempt), len(covered), len(cancelled), len(forced), len(behind), worst,
-                      max(snoop.answer - snoop.arrival for snoop in self.snoops), self.most_open,
-                      self.credit_pulses, self.answers, self.paired)
+        self.log.info("snoop bound: %d snoops, %d met a lack of DAT.O or RSP.S credits (%d of them not by the "
+                      "port ledger), %d with credits (%d CANCELLED, %d RELEASED after a COMMIT), %d of them "
+                      "arrived while a snoop that met a lack was unanswered, longest with credits %d cycles, "
+                      "longest of all %d cycles, at most %d unanswered, %d SNP credit pulses for %d SNP_RSP, pulses "
+                      "paired with SNP_RSP from cycle %s",
+                      len(self.snoops), len(exempt), len(ledger_held), len(covered), len(cancelled), len(forced),
+                      len(behind), worst, max(snoop.answer - snoop.arrival for snoop in self.snoops),
+                      self.most_open, self.credit_pulses, self.answers, self.paired)
 
         problems = []
+        faults = counters.spend_faults()
+        if faults:
+            problems.append(f"{len(faults)} messages sent without a credit by the counters of section 3.2, the "
+                            f"first: {faults[0]}")
         if late:
             for snoop in late[:4]:
                 self.log.error("snoop bound: %s", self._report(snoop))
@@ -542,6 +642,10 @@ class LackBound(SnoopBound):
         check(self.paired is not None, "the SNP credit pulses never caught up with the SNP_RSP messages")
 
         check(exempt, "no snoop met a lack of DAT.O or RSP.S credits, so the case was not reached")
+        check(covered, "no snoop had credits throughout, so the bound was never checked")
+        if ledger_reach:
+            check(ledger_held, "every snoop that met a zero counter also met a zero port ledger, so the case was "
+                  "not reached")
         check(behind, "no snoop with credits arrived while a snoop that met a lack was unanswered, so the case "
               "was not reached")
         check(cancelled, "no snoop with credits was answered CANCELLED")
@@ -549,11 +653,12 @@ class LackBound(SnoopBound):
             check(forced, "no snoop with credits was answered RELEASED after a COMMIT of its line")
 
 
-async def lack_test(dut, config):
+async def lack_test(dut, config, dato_credits=LACK_CREDITS):
     env = Env(dut, cocotb.RANDOM_SEED, config, writer="raw", max_cycles=MAX_CYCLES)
     home = LackHome(dut, env.ref, config, env.seed, NODE_ID, bool(env.merge_en), env.log)
     home.trace = env.trace
-    home.link.depth = {lane: LACK_CREDITS for lane in ("reqw", "reqr", "rsps", "dato")}
+    home.link.depth = {lane: LACK_CREDITS for lane in ("reqw", "reqr", "rsps")}
+    home.link.depth["dato"] = dato_credits
     env.home = home
     checker = LackBound(env, home, home.names)
     await env.start()
@@ -649,4 +754,28 @@ async def test_snoop_bound_lack_random(dut):
     await env.drain()
     env.log.info("credit gaps: %d, the first %s", len(home.gap_log), home.gap_log[:3])
     checker.final_check(forced_needed=True)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_snoop_bound_scarce_dato(dut):
+    # Rule tested: section 6 with the counters of section 3.2, while forced commits queue for two
+    # DAT.O credits that the home returns in the cycle after each COMMIT
+    config = HomeConfig(grant_latency=(1, 1), comp_latency=(4, 12))
+    env, home, checker = await lack_test(dut, config, dato_credits=SCARCE_DATO)
+    home.storm = True
+    page = 0
+    for _ in range(SCARCE_ROUNDS):
+        await lack_round(env, home, page, SCARCE_STRICT, SCARCE_RELAXED, SCARCE_HOLD, 0.0)
+        page += 1 + SCARCE_STRICT + SCARCE_RELAXED
+    home.storm = False
+    await env.drain()
+
+    # Stimulus: every DAT.O credit after the initial ones is the one of the COMMIT a cycle earlier
+    returns = checker.returns["dato"]
+    expected = [cycle + 1 for cycle in checker.sent["dato"]]
+    check(returns[SCARCE_DATO:] == expected,
+          f"DAT.O credits came back in cycles {returns[SCARCE_DATO:SCARCE_DATO + 8]}, not in the cycle after "
+          f"each COMMIT ({expected[:8]})")
+    checker.final_check(forced_needed=True, ledger_reach=True)
     await env.finish()

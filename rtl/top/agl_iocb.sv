@@ -798,8 +798,8 @@ module agl_iocb
   // Snoop answer bound
   // ==========================================================================
   // Checked at the fabric ports. A snoop is exempt only if the bridge's
-  // credit counter of RSP.S or DAT.O was zero at the start of some cycle from
-  // the one of its SNP_INV to the one before its SNP_RSP. Answers leave in
+  // credit counter of RSP.S or DAT.O was zero at the start of one of the
+  // first 16 cycles from its SNP_INV, before its SNP_RSP. Answers leave in
   // arrival order, so a ring in that order names the snoop being answered.
 
 `ifndef SYNTHESIS
@@ -837,7 +837,7 @@ module agl_iocb
     end else begin
       port_cycle_q <= port_cycle_q + 1'b1;
       for (int unsigned e = 0; e < SNOOP_RING; e++) begin
-        if (credit_starved) begin
+        if (credit_starved && ((port_cycle_q - snoop_arrival_q[e]) < SNOOP_BOUND)) begin
           snoop_starved_q[e] <= 1'b1;
         end
       end
