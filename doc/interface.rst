@@ -667,12 +667,15 @@ The head is the oldest uncommitted write tracker of either class. A granted
 tracker may commit when it is relaxed or the head. Relaxed writes therefore
 pass strict ones, and a strict write never passes any older write. One line
 commits per cycle. A snoop's forced commit goes first, then the head, then a
-relaxed line picked round robin. A failed line, and a line with an all-zero
-mask, retires through the same selection without a ``COMMIT``. A failed
-relaxed line retires only as the head. A relaxed line with an all-zero mask,
-or a rejected relaxed burst, needs no grant and may retire ahead of older
-lines, so its B can return before theirs. When the last line of a strict AW
-retires, the committed strict sequence advances to that AW's number.
+relaxed line picked round robin. Forced commits are selected in the order of
+the snoop decisions that forced them. A line forced during its merge keeps its
+place in that order, and lines forced after it may pass it until its merge has
+ended (section 6). A failed line, and a line with an all-zero mask, retires
+through the same selection without a ``COMMIT``. A failed relaxed line retires
+only as the head. A relaxed line with an all-zero mask, or a rejected relaxed
+burst, needs no grant and may retire ahead of older lines, so its B can return
+before theirs. When the last line of a strict AW retires, the committed strict
+sequence advances to that AW's number.
 
 A forced commit always carries data and competes only while a DAT.O credit is
 free. In a cycle without a free credit the head and the relaxed pick are
@@ -858,7 +861,7 @@ The head and every granted relaxed line are eligible, so they keep their
 grant and commit at once. A line whose ``GRANT_DATA`` merge is still in
 progress at the decision is judged in the same way, and an eligible one keeps
 its grant. Its forced commit waits until the cycle after the merge ends, then
-has the priority of any forced commit, and carries the merged line with the
+competes as any forced commit does, and carries the merged line with the
 poison of the ``GRANT_DATA``. A later snoop of a line whose forced commit has
 not left yet gets ``RELEASED`` after that same ``COMMIT``. A strict line
 behind an uncommitted older write is cancelled, which keeps two bridges from

@@ -271,6 +271,7 @@ class OrderModel:
                            f"{other.select_cycle} went ahead of tracker {trk} ({self.describe(line)}) forced at "
                            f"{line.force_cycle} and selected at {line.select_cycle}; queries between: "
                            f"{[q for q in self.query_history if line.force_cycle <= q[0] <= line.select_cycle]}")
+                self.check_decision_order(line)
                 stalls = sum(1 for c, credit in self.credit_trace
                              if start < c < line.select_cycle and not credit)
                 forced = sum(1 for other in self.commits
@@ -289,6 +290,27 @@ class OrderModel:
 
         if line.strict and line.last:
             self.commit_seq = line.seq
+
+    def check_decision_order(self, line):
+        """Forced commits are selected in the order of the snoop decisions that forced them.
+
+        A line forced earlier is due from the cycle after its force, or after
+        its merge done if it was forced during its merge. A due line goes
+        ahead of every line forced after it, except a head that takes its
+        head turn.
+        """
+        if line.head_turn:
+            return
+        for other in self.lines:
+            if other is line or not 0 <= other.force_cycle < line.force_cycle:
+                continue
+            if 0 <= other.select_cycle < line.select_cycle:
+                continue
+            _, merging, _ = self.state_at(other, line.select_cycle)
+            if not merging:
+                expect(False, f"cycle {line.select_cycle}: tracker {line.trk} ({self.describe(line)}) forced at "
+                       f"{line.force_cycle} was selected ahead of tracker {other.trk} ({self.describe(other)}) "
+                       f"forced earlier at {other.force_cycle}")
 
     def check_head_turn(self, line):
         """Selections that the line lost to forced commits while it was the open head.

@@ -7,7 +7,7 @@ from collections import deque
 
 import cocotb
 
-from order_model import OrderModel
+from order_model import RX_CREDITS, OrderModel
 from unit_common import FULL_MASK, CycleBench, expect, signal_int, test_rng, write_figure
 
 INPUTS = {
@@ -154,6 +154,11 @@ class OrderBench(CycleBench):
         # leaves the port queues
         query = self.query
         self.query = None
+        # The bridge holds at most RX_CREDITS unanswered snoops, and the snoop
+        # of a forced line is answered after the line retires, so a snoop waits
+        # while that many forced lines are live
+        if query is not None and self.forced_live() >= RX_CREDITS:
+            self.query, query = query, None
         carried = query is not None and len(query) > 2 and query[2]
         if carried:
             self.take_grant(query[0])
@@ -318,6 +323,9 @@ class OrderBench(CycleBench):
                f"cycle {self.now}: tracker {trk} waits for GRANT_DATA, which never rides on a query")
         self.grants = deque(item for item in self.grants if item[0] != trk)
         self.grant_due = [item for item in self.grant_due if item[1] != trk]
+
+    def forced_live(self):
+        return sum(1 for line in self.model.live.values() if line.force_cycle >= 0)
 
     def carriable(self, lines):
         """Lines whose dataless grant has been sent by the home and not yet delivered.
@@ -916,6 +924,70 @@ async def data_head_turn(dut):
            f"stimulus did not reach the head turn")
     write_figure("data_head_turn", f"forced commits {forced}, {passed} of them ahead of the head, head turn "
                  f"{int(head.head_turn)}, longest counted head wait {bench.model.head_wait_worst} cycles")
+
+
+async def forced_in_reverse(bench, merge_first):
+    """Forces the relaxed lines behind an ungranted head from the highest tracker down.
+
+    One of them is forced during its merge, which ends before the credits
+    return or after the others have committed. Returns the lines in
+    decision order and the merging one.
+    """
+    bench.auto_grant = False
+    bench.credits = 0
+    bench.credit_returns.clear()
+    bench.write()
+    for _ in range(bench.trackers - 1):
+        bench.write(strict=False)
+    await bench.until(lambda: not bench.pending and bench.popped is None, what="lines")
+    head, *relaxed = sorted(bench.model.live.values(), key=lambda line: line.index)
+    relaxed.sort(key=lambda line: line.trk, reverse=True)
+    merging = relaxed[2]
+    for line in relaxed:
+        bench.grant(line.trk, merging=line is merging)
+    await bench.run(3)
+    for line in relaxed:
+        bench.query = (line.trk, "auto")
+        await bench.cycle()
+        expect(bench.query_log[-1][2:] == (1, 0, "force"), f"granted relaxed line answered {bench.query_log[-1]}")
+    await bench.run(2)
+    expect(all(line.outcome == "" for line in relaxed), "a forced line committed without DAT.O credit")
+
+    if merge_first:
+        bench.merge(merging.trk)
+        await bench.run(3)
+    bench.credits = RX_CREDITS
+    await bench.run(12)
+    if not merge_first:
+        expect(merging.outcome == "", "the line forced during its merge committed before its merge done")
+        bench.merge(merging.trk)
+    await bench.until(lambda: all(line.outcome for line in relaxed), limit=40, what="the forced lines")
+    bench.grant(head.trk)
+    await bench.finish()
+    return relaxed, merging
+
+
+@cocotb.test()
+async def forced_decision_order(dut):
+    bench = await started(dut, "forced_decision_order")
+    expect(bench.merge_en, "this test runs on a build with the merge engine")
+    figures = []
+
+    # merge ends before the credits: every line in decision order
+    relaxed, merging = await forced_in_reverse(bench, merge_first=True)
+    order = [line.trk for line in sorted(relaxed, key=lambda line: line.select_cycle)]
+    expect(order == [line.trk for line in relaxed],
+           f"forced lines selected as trackers {order}, decided as {[line.trk for line in relaxed]}")
+    figures.append(f"merge first  decided {[line.trk for line in relaxed]} selected {order}")
+
+    # merge ends late: the lines decided after it pass it, then it goes
+    relaxed, merging = await forced_in_reverse(bench, merge_first=False)
+    order = [line.trk for line in sorted(relaxed, key=lambda line: line.select_cycle)]
+    expected = [line.trk for line in relaxed if line is not merging] + [merging.trk]
+    expect(order == expected, f"forced lines selected as trackers {order}, expected {expected} with tracker "
+           f"{merging.trk} merging")
+    figures.append(f"merge late   decided {[line.trk for line in relaxed]} selected {order}")
+    write_figure("forced_decision_order", "\n".join(figures))
 
 
 @cocotb.test()

@@ -71,6 +71,7 @@ ORDER_TESTS = [
     "snoop_query",
     "snoop_force_ahead",
     "force_after_credit_stall",
+    "forced_decision_order",
     "head_needs_no_credit",
     "data_head_turn",
     "merge_wait",

@@ -83,15 +83,6 @@ module agl_wr_order
   } trk_state_e;
 
   typedef struct packed {
-    logic granted;
-    logic failed;
-    logic strict;
-    logic last;
-    logic oldest;
-    logic second;
-  } forced_fact_t;
-
-  typedef struct packed {
     logic valid;
     logic data;
     logic contained;
@@ -591,40 +582,122 @@ module agl_wr_order
   // head that needs no credit. A forced head without a credit is judged as
   // the head.
 
-  // Forced candidate, found with its facts in one tree. A forced tracker
-  // is granted and not merging until it is selected, so it is always ready
-  // and the search leaves ready out (a_forced_ready_all).
-  trk_vec_t     forced_found;
-  idx_t         forced_index  [WR_TRACKERS];
-  forced_fact_t forced_fact   [WR_TRACKERS];
-  logic         forced_hit;
-  idx_t         forced_idx;
-  forced_fact_t forced_pick;
-  trk_vec_t     forced_onehot;
+  // --------------------------------------------------------------------------
+  // Forced queue
+  // --------------------------------------------------------------------------
+  // Forced commits go in the order of the snoop decisions that forced them,
+  // because the answers leave in that order and an early decision whose
+  // commit went last would hold back every later answer. Each entry names a
+  // forced or pending tracker, and its ready bit follows forced_q, so a
+  // pending entry lets later ones pass until its merge ends. An entry leaves
+  // when its tracker is selected by either path, so holes are left in the
+  // middle and the order is held by a small age matrix. Every entry belongs
+  // to an unanswered snoop, so RX_CREDITS entries never overflow.
 
+  localparam int unsigned FORCED_SLOTS = (RX_CREDITS < WR_TRACKERS) ? RX_CREDITS : WR_TRACKERS;
+  localparam int unsigned SLOT_WIDTH = $clog2(FORCED_SLOTS);
+
+  typedef logic [FORCED_SLOTS-1:0] slot_vec_t;
+  typedef logic [SLOT_WIDTH-1:0] slot_idx_t;
+
+  slot_vec_t slot_valid_q;
+  slot_vec_t slot_valid_d;
+  slot_vec_t slot_ready_q;
+  slot_vec_t slot_ready_d;
+  idx_t      slot_trk_q    [FORCED_SLOTS];
+  slot_vec_t slot_leave;
+  slot_vec_t slot_free;
+  slot_vec_t push_onehot;
+  slot_idx_t push_idx;
+  logic      forced_push;
+  logic      query_merging;
+
+  assign forced_push = snp_query_valid_i && snp_force_i;
+
+  // First free entry
   always_comb begin
-    forced_found = forced_q;
-    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
-      forced_index[i] = idx_t'(i);
-      forced_fact[i] = '{
-          granted: granted_vec[i],
-          failed: failed_q[i],
-          strict: strict_q[i],
-          last: last_q[i],
-          oldest: pick_q[PICK_OLDEST][i],
-          second: pick_q[PICK_SECOND][i]
-      };
-    end
-    for (int unsigned width = WR_TRACKERS >> 1; width >= 1; width = width >> 1) begin
-      for (int unsigned k = 0; k < width; k++) begin
-        forced_index[k] = forced_found[2*k] ? forced_index[2*k] : forced_index[2*k+1];
-        forced_fact[k]  = forced_found[2*k] ? forced_fact[2*k] : forced_fact[2*k+1];
-        forced_found[k] = forced_found[2*k] | forced_found[2*k+1];
+    slot_free = ~slot_valid_q;
+    push_idx  = '0;
+    for (int e = FORCED_SLOTS - 1; e >= 0; e--) begin
+      if (slot_free[e]) begin
+        push_idx = slot_idx_t'(e);
       end
     end
-    forced_hit  = forced_found[0];
-    forced_idx  = forced_index[0];
-    forced_pick = forced_fact[0];
+    push_onehot = forced_push ? (slot_vec_t'(1) << push_idx) : '0;
+  end
+
+  // The entry is written ready unless the force leaves its tracker pending.
+  // This repeats the table's merge update for the query index without the
+  // drop, which never comes with a force and arrives too late for the entry.
+  assign query_merging = !snp_query_grant_i &&
+                         ((grant_valid_i && (grant_idx == query_idx)) ? grant_i.merging :
+                          (merging_q[query_idx] && !(merge_done_valid_i && (merge_idx == query_idx))));
+
+  always_comb begin
+    for (int unsigned e = 0; e < FORCED_SLOTS; e++) begin
+      slot_leave[e]   = select_valid && slot_valid_q[e] && (slot_trk_q[e] == select_idx);
+      slot_valid_d[e] = (slot_valid_q[e] && !slot_leave[e]) || push_onehot[e];
+      if (push_onehot[e]) begin
+        slot_ready_d[e] = !query_merging;
+      end else begin
+        slot_ready_d[e] = slot_ready_q[e] || (merge_take && (slot_trk_q[e] == merge_idx));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_ready_q <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_d;
+      slot_ready_q <= slot_ready_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (forced_push) begin
+      slot_trk_q[push_idx] <= query_idx;
+    end
+  end
+
+  // Decision order of the entries
+  slot_vec_t forced_first;
+  slot_vec_t forced_second_unused;
+
+  agl_age_matrix #(
+      .ENTRIES(FORCED_SLOTS)
+  ) u_forced_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .insert_i    (forced_push),
+      .insert_idx_i(push_idx),
+      .req_i       (slot_valid_q & slot_ready_q),
+      .first_o     (forced_first),
+      .second_o    (forced_second_unused)
+  );
+
+  // Forced candidate. Only the head can be a strict forced tracker, so its
+  // strict and last facts are the head's. The head compares are made per
+  // entry, ahead of the pick.
+  logic     forced_hit;
+  idx_t     forced_idx;
+  logic     forced_oldest;
+  logic     forced_second;
+  trk_vec_t forced_onehot;
+
+  always_comb begin
+    forced_hit    = |(slot_valid_q & slot_ready_q);
+    forced_idx    = '0;
+    forced_oldest = 1'b0;
+    forced_second = 1'b0;
+    for (int unsigned e = 0; e < FORCED_SLOTS; e++) begin
+      forced_idx = forced_idx | (forced_first[e] ? slot_trk_q[e] : '0);
+      forced_oldest = forced_oldest ||
+          (forced_first[e] && pick_valid[PICK_OLDEST] && (slot_trk_q[e] == pick_idx[PICK_OLDEST]));
+      forced_second = forced_second ||
+          (forced_first[e] && pick_valid[PICK_SECOND] && (slot_trk_q[e] == pick_idx[PICK_SECOND]));
+    end
     for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
       forced_onehot[i] = (forced_idx == idx_t'(i));
     end
@@ -646,7 +719,7 @@ module agl_wr_order
   logic forced_is_head;
   logic head_hit;
 
-  assign forced_is_head = head_from_second ? forced_pick.second : forced_pick.oldest;
+  assign forced_is_head = head_from_second ? forced_second : forced_oldest;
   assign head_hit       = head_open;
 
   // --------------------------------------------------------------------------
@@ -740,14 +813,9 @@ module agl_wr_order
     outcome_t head_outcome;
     outcome_t relaxed_outcome;
 
-    forced_outcome = judge(
-        1'b1,
-        forced_pick.granted,
-        forced_pick.failed,
-        forced_pick.strict,
-        forced_pick.last,
-        forced_is_head && contained
-    );
+    // A forced tracker is granted and has not failed (a_forced_granted)
+    forced_outcome = judge(1'b1, 1'b1, 1'b0, forced_is_head && head_strict, head_last,
+                           forced_is_head && contained);
     head_outcome = judge(1'b1, head_granted, head_failed, head_strict, head_last, contained);
     relaxed_outcome = judge(relaxed_hit, relaxed_granted, 1'b0, 1'b0, 1'b0, 1'b0);
 
@@ -910,8 +978,8 @@ module agl_wr_order
   assign idle_o              = pool_full && !s2_valid_q && !s3_valid_q;
 
   // Fields the ordering engine has no use for, the upper index bits of
-  // builds with fewer trackers, and the encoded relaxed pick, which is
-  // encoded again from the registered one-hot
+  // builds with fewer trackers, the encoded relaxed pick, which is encoded
+  // again from the registered one-hot, and the second pick of the forced order
   logic unused_inputs;
   assign unused_inputs = ^{
     line_i.id,
@@ -920,7 +988,8 @@ module agl_wr_order
     fail_trk_i,
     snp_query_trk_i,
     relaxed_next_idx,
-    relaxed_next_valid
+    relaxed_next_valid,
+    forced_second_unused
   };
 
   // ==========================================================================
@@ -1043,6 +1112,63 @@ module agl_wr_order
               (head_free && !dato_credit_i) |-> (select_valid && (select_idx == ref_oldest_idx)))
   `AGL_ASSERT(a_select_forced_flag, select_valid |-> (select_forced == forced_q[select_idx]))
   `AGL_ASSERT(a_forced_granted, (forced_q & ~(granted & ~failed_q)) == '0)
+  `AGL_ASSERT(a_forced_strict_head, (forced_q & strict_q & ~head_onehot) == '0)
+
+  // Reference decision order, kept as stamps so the check below does not
+  // lean on the forced queue it is checking
+  longint unsigned ref_force_count_q;
+  longint unsigned ref_force_stamp_q [WR_TRACKERS];
+  logic            ref_forced_valid;
+  idx_t            ref_forced_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_force_count_q <= '0;
+    end else if (forced_push) begin
+      ref_force_stamp_q[query_idx] <= ref_force_count_q;
+      ref_force_count_q            <= ref_force_count_q + 1;
+    end
+  end
+
+  always_comb begin
+    ref_forced_valid = 1'b0;
+    ref_forced_idx   = '0;
+    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
+      if (forced_q[i] &&
+          (!ref_forced_valid || (ref_force_stamp_q[i] < ref_force_stamp_q[ref_forced_idx]))) begin
+        ref_forced_valid = 1'b1;
+        ref_forced_idx   = idx_t'(i);
+      end
+    end
+  end
+
+  `AGL_ASSERT(
+      a_forced_decision_order,
+      (select_valid && select_forced && dato_credit_i && !(head_turn && head_open)) |-> (select_idx == ref_forced_idx))
+
+  // forced queue: one entry per forced or pending tracker, ready exactly
+  // while its tracker is forced, and room for every force
+  trk_vec_t slot_named;
+  logic     slot_twice;
+  logic     slot_ready_wrong;
+
+  always_comb begin
+    slot_named       = '0;
+    slot_twice       = 1'b0;
+    slot_ready_wrong = 1'b0;
+    for (int unsigned e = 0; e < FORCED_SLOTS; e++) begin
+      if (slot_valid_q[e]) begin
+        slot_twice = slot_twice || slot_named[slot_trk_q[e]];
+        slot_named[slot_trk_q[e]] = 1'b1;
+        slot_ready_wrong = slot_ready_wrong || (slot_ready_q[e] != forced_q[slot_trk_q[e]]);
+      end
+    end
+  end
+
+  `AGL_ASSERT(a_forced_queue_room, forced_push |-> !(&slot_valid_q))
+  `AGL_ASSERT(a_forced_entry_once, !slot_twice)
+  `AGL_ASSERT(a_forced_entry_match, slot_named == (forced_q | pending_q))
+  `AGL_ASSERT(a_forced_entry_ready, !slot_ready_wrong)
 
   // head turn: never more than HEAD_TURN losses, and the turn is taken
   `AGL_ASSERT(a_head_lost_bounded, head_lost_q <= turn_count_t'(HEAD_TURN))
