@@ -1711,6 +1711,13 @@ test_snoop_bound_scarce_dato           2 DAT.O credits, each returned in the cyc
                                        four rounds of a held head with 16 strict and 16 relaxed lines behind it in random order, granted a    and RSP.S counters of section 3.2 rebuilt from the ports, no ``COMMIT`` or ``SNP_RSP``
                                        cycle after each request and snooped as soon as a SNP credit is free                                   whose credit was spent at a zero counter, SNP credits as above, and some snoops exempt
                                                                                                                                               by a zero counter while credits returned less messages sent stay above zero
+test_snoop_bound_queued_forced         16 credits on REQ.W, REQ.R, RSP.S and DAT.O, 16 relaxed lines spend every DAT.O credit and none is     ``SNP_RSP`` of W within 16 cycles of its ``SNP_INV`` (section 6, with the counters of
+                                       returned, eight relaxed lines are granted and seven of them snooped one per cycle, youngest or oldest  section 3.2), seven snoops unanswered when W arrives, each snoop answered ``RELEASED``
+                                       line first, DAT.O credits returned one per cycle from 12 cycles after the last of those snoops, and    after a ``COMMIT`` of its line that leaves after the lack
+                                       the eighth line W snooped in the first cycle whose DAT.O counter holds a returned credit, four rounds
+                                       with W the oldest or the youngest line
+test_snoop_bound_queued_random         as above, ten rounds with 1 to 7 forced commits queued, random snoop order, place of W and strobes,    as above, with at least one queued snoop unanswered when W arrives
+                                       credits returned from 4 to 40 cycles after the last queued snoop, and W up to 3 cycles late
 test_reissue_order_writes              three relaxed writes of rising age retried youngest first, 16-line bursts on REQ.W, ``CRD_GRANT``      each credited request and ``CRD_RETURN`` against the oldest request retried 16 cycles
                                        messages 0, 3 and 8 cycles apart                                                                       before its ``CRD_GRANT`` (section 3.5, rule 6)
 test_reissue_order_reads               the same with three reads and ``READ`` messages streaming on REQ.R                                     as above

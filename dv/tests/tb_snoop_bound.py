@@ -3,6 +3,7 @@
 # ============================================================================
 
 import heapq
+from collections import deque
 
 import cocotb
 
@@ -575,7 +576,7 @@ class LackBound(SnoopBound):
                 f"{snoop.ahead} snoops unanswered ahead of it, SNP_RSP {status} in cycle {snoop.answer}, "
                 f"{snoop.answer - snoop.arrival} cycles against the bound of {SNOOP_BOUND}{commit}")
 
-    def final_check(self, forced_needed, ledger_reach=False):
+    def final_check(self, forced_needed, ledger_reach=False, cancelled_needed=True):
         check(not self.open, f"end: {len(self.open)} snoops never answered")
         check(self.snoops, "no snoop was sent, so the bound was never checked")
         counters = CreditCounters(self.returns, self.sent)
@@ -648,14 +649,15 @@ class LackBound(SnoopBound):
                   "not reached")
         check(behind, "no snoop with credits arrived while a snoop that met a lack was unanswered, so the case "
               "was not reached")
-        check(cancelled, "no snoop with credits was answered CANCELLED")
+        if cancelled_needed:
+            check(cancelled, "no snoop with credits was answered CANCELLED")
         if forced_needed:
             check(forced, "no snoop with credits was answered RELEASED after a COMMIT of its line")
 
 
-async def lack_test(dut, config, dato_credits=LACK_CREDITS):
+async def lack_test(dut, config, dato_credits=LACK_CREDITS, home_class=None):
     env = Env(dut, cocotb.RANDOM_SEED, config, writer="raw", max_cycles=MAX_CYCLES)
-    home = LackHome(dut, env.ref, config, env.seed, NODE_ID, bool(env.merge_en), env.log)
+    home = (home_class or LackHome)(dut, env.ref, config, env.seed, NODE_ID, bool(env.merge_en), env.log)
     home.trace = env.trace
     home.link.depth = {lane: LACK_CREDITS for lane in ("reqw", "reqr", "rsps")}
     home.link.depth["dato"] = dato_credits
@@ -778,4 +780,216 @@ async def test_snoop_bound_scarce_dato(dut):
           f"DAT.O credits came back in cycles {returns[SCARCE_DATO:SCARCE_DATO + 8]}, not in the cycle after "
           f"each COMMIT ({expected[:8]})")
     checker.final_check(forced_needed=True, ledger_reach=True)
+    await env.finish()
+
+
+# ============================================================================
+# Snoops behind forced commits that wait for DAT.O credits
+# ============================================================================
+
+# DAT.O credits the home advertises, all spent by filler lines before each round
+QUEUE_CREDITS = 16
+QUEUE_FILLERS = QUEUE_CREDITS
+
+# Directed case: seven forced commits queued, and the lack ends 12 cycles after the last of
+# their snoops. Each round is (snoop order, place of W in acceptance order).
+QUEUE_FORCED = SNP_CREDITS - 1
+QUEUE_SETTLE = 12
+QUEUE_DIRECTED = (("youngest", 0), ("youngest", QUEUE_FORCED), ("oldest", 0), ("oldest", QUEUE_FORCED))
+
+QUEUE_ROUNDS = 10
+QUEUE_SETTLE_RANGE = (4, 40)
+QUEUE_LATE = (0, 3)
+
+# A credit pulse in cycle c is counted from cycle c+2 (section 3.2)
+CREDIT_LAG = 2
+
+
+class QueueHome(LackHome):
+    """Lack home that also snoops lines at planned edges."""
+
+    def reset(self):
+        super().reset()
+        self.plan = deque()
+
+    def _phantoms(self):
+        super()._phantoms()
+        while self.plan and self.plan[0][0] <= self.now:
+            _, line = self.plan.popleft()
+            self.snoop_line(line)
+
+
+class QueueRound:
+    __slots__ = ("number", "lines", "queued", "witness", "planned", "first", "end", "late")
+
+    def __init__(self, number):
+        self.number = number
+        self.lines = []
+        self.queued = []
+        self.witness = None
+        self.planned = {}
+        self.first = None
+        self.end = None
+        self.late = None
+
+
+async def queue_round(env, home, number, first_page, forced, order, witness_place, settle, late, partial):
+    """Fillers spend every DAT.O credit while the home returns none, then `forced` + 1 relaxed
+    lines are granted. The lines other than W are snooped one per cycle in `order` (indices in
+    acceptance order), the home returns DAT.O credits from `settle` cycles after the last of
+    those snoops, and W is snooped `late` cycles after the first cycle that counts a returned
+    credit.
+    """
+    rng = env.rng
+    link = home.link
+    record = QueueRound(number)
+
+    # Every DAT.O credit back at the bridge, then none returned
+    await env.until(lambda: link.given["dato"] == QUEUE_CREDITS and not link.owed["dato"], 2_000)
+    record.first = env.cycle + 1
+    home.gap = (record.first, HELD, ("dato",))
+
+    events = []
+    page = first_page
+    for index in range(QUEUE_FILLERS):
+        line = line_of(BASE + page * PAGE)
+        home.names[line] = (page, f"filler {index + 1}")
+        events.append(one_line(env, line * LINE_BYTES, rng.choice(LACK_IDS), True))
+        page += 1
+    await env.until(lambda: link.given["dato"] == 0, 1_000)
+
+    # Lines under test, granted and waiting for DAT.O
+    for index in range(forced + 1):
+        line = line_of(BASE + page * PAGE)
+        label = "W" if index == witness_place else f"Q{index + 1}"
+        home.names[line] = (page, f"{label}, round {number}")
+        record.lines.append(line)
+        events.append(one_line(env, line * LINE_BYTES, rng.choice(LACK_IDS), True, rng.random() < partial))
+        page += 1
+    record.witness = record.lines[witness_place]
+
+    def granted():
+        states = [home.lines.get(line) for line in record.lines]
+        return all(state is not None and state.grant is not None and state.grant.sent_cycle is not None
+                   for state in states)
+
+    await env.until(granted, 1_000)
+    check(link.given["dato"] == 0, f"round {number}: DAT.O credit at the bridge before the snoops")
+
+    # Snoops, the end of the lack and W
+    start = env.cycle + 2
+    record.queued = [record.lines[index] for index in order]
+    for step, line in enumerate(record.queued):
+        record.planned[line] = start + step
+        home.plan.append((start + step, line))
+    record.end = start + len(record.queued) + settle
+    home.gap = (record.first, record.end, ("dato",))
+    record.late = late
+    record.planned[record.witness] = record.end + CREDIT_LAG + late
+    home.plan.append((record.planned[record.witness], record.witness))
+    env.log.info("round %d: snoops of places %s from cycle %d, DAT.O credits from cycle %d, W in place %d due in "
+                 "cycle %d", number, [index + 1 for index in order], start, record.end, witness_place + 1,
+                 record.planned[record.witness])
+
+    for event in events:
+        resp = await event.wait()
+        check(resp == RESP_OKAY, f"round {number}: BRESP {resp}")
+    return record, page
+
+
+def check_queue_rounds(env, checker, rounds, full_queue):
+    """Each round reached its case: the queued snoops met a zero DAT.O counter and were answered by
+    forced commits after the lack, and W had credits with a queued snoop still unanswered."""
+    counters = CreditCounters(checker.returns, checker.sent)
+    by_line = {}
+    for snoop in checker.snoops:
+        by_line.setdefault(snoop.line, []).append(snoop)
+    returns = checker.returns["dato"]
+    waits = []
+    for record in rounds:
+        tag = f"round {record.number}"
+        held = [cycle for cycle in returns if record.first <= cycle < record.end]
+        check(not held, f"{tag}: DAT.O credit returned in cycle {held[0] if held else 0} during the lack")
+        check(record.end in returns, f"{tag}: no DAT.O credit returned in cycle {record.end}, the end of the lack")
+
+        found = {}
+        for line in record.queued + [record.witness]:
+            snoops = by_line.get(line, [])
+            check(len(snoops) == 1, f"{tag}: {checker.name(line)} snooped {len(snoops)} times, expected once")
+            snoop = snoops[0]
+            check(snoop.arrival == record.planned[line], f"{tag}: SNP_INV for {checker.name(line)} arrived in "
+                  f"cycle {snoop.arrival}, planned for {record.planned[line]}")
+            check(snoop.status == SNP_RELEASED and snoop.commit is not None and snoop.commit > record.end,
+                  f"{tag}: {checker._report(snoop)}, not a forced commit after the lack ended in cycle "
+                  f"{record.end}")
+            found[line] = snoop
+
+        for line in record.queued:
+            check(counters.dato(found[line].arrival) <= 0, f"{tag}: DAT.O counter "
+                  f"{counters.dato(found[line].arrival)} when the snoop of {checker.name(line)} arrived, "
+                  "so no forced commit was queued")
+
+        witness = found[record.witness]
+        window_end = min(witness.answer, witness.arrival + SNOOP_BOUND)
+        check(not counters.lacks(witness.arrival, window_end), f"{tag}: {checker._report(witness)}, but a "
+              "DAT.O or RSP.S counter was zero in its window, so the case was not reached")
+        needed = len(record.queued) if full_queue else 1
+        check(witness.ahead >= needed, f"{tag}: W arrived with {witness.ahead} snoops unanswered, expected at "
+              f"least {needed}")
+
+        order = sorted(record.queued + [record.witness], key=lambda line: found[line].commit)
+        env.log.info("%s: %d forced commits queued, snooped in acceptance places %s, lack %d to %d, W in place %d "
+                     "arrived in cycle %d with %d ahead and was answered after %d cycles, COMMIT order by place %s",
+                     tag, len(record.queued), [record.lines.index(line) + 1 for line in record.queued],
+                     record.first, record.end, record.lines.index(record.witness) + 1, witness.arrival,
+                     witness.ahead, witness.answer - witness.arrival,
+                     [record.lines.index(line) + 1 for line in order])
+        waits.append(witness.answer - witness.arrival)
+    return waits
+
+
+@cocotb.test()
+async def test_snoop_bound_queued_forced(dut):
+    # Rule tested: section 6 with the counters of section 3.2, for a snoop W that arrives as DAT.O
+    # credits come back while seven forced commits wait for them, snooped youngest or oldest line
+    # first, with W the oldest or the youngest of the eight lines
+    config = HomeConfig(grant_latency=(1, 1), comp_latency=(4, 12))
+    env, home, checker = await lack_test(dut, config, QUEUE_CREDITS, QueueHome)
+    rounds = []
+    page = 0
+    for number, (first_snooped, witness_place) in enumerate(QUEUE_DIRECTED, start=1):
+        places = [index for index in range(QUEUE_FORCED + 1) if index != witness_place]
+        order = places[::-1] if first_snooped == "youngest" else places
+        record, page = await queue_round(env, home, number, page, QUEUE_FORCED, order, witness_place,
+                                         QUEUE_SETTLE, 0, 0.0)
+        rounds.append(record)
+    home.gap = (0, 0, ())
+    await env.drain()
+    checker.final_check(forced_needed=True, cancelled_needed=False)
+    check_queue_rounds(env, checker, rounds, full_queue=True)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_snoop_bound_queued_random(dut):
+    # Rule tested: as test_snoop_bound_queued_forced, with 1 to 7 forced commits queued, random
+    # snoop order and place of W, lack length, strobes, and W up to 3 cycles late
+    config = HomeConfig(grant_latency=(1, 3), comp_latency=(4, 12))
+    env, home, checker = await lack_test(dut, config, QUEUE_CREDITS, QueueHome)
+    rng = env.rng
+    rounds = []
+    page = 0
+    for number in range(1, QUEUE_ROUNDS + 1):
+        forced = rng.randint(1, QUEUE_FORCED)
+        witness_place = rng.randint(0, forced)
+        order = [index for index in range(forced + 1) if index != witness_place]
+        rng.shuffle(order)
+        record, page = await queue_round(env, home, number, page, forced, order, witness_place,
+                                         rng.randint(*QUEUE_SETTLE_RANGE), rng.randint(*QUEUE_LATE),
+                                         rng.choice(RANDOM_PARTIAL))
+        rounds.append(record)
+    home.gap = (0, 0, ())
+    await env.drain()
+    checker.final_check(forced_needed=True, cancelled_needed=False)
+    check_queue_rounds(env, checker, rounds, full_queue=False)
     await env.finish()

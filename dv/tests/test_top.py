@@ -189,6 +189,10 @@ CASES += [("tb_snoop_bound", "test_snoop_bound_lack_random", build_name, seed)
           for build_name, seed in (("small", 97), ("small_no_merge", 98), ("small", 99))]
 CASES += [("tb_snoop_bound", "test_snoop_bound_scarce_dato", build_name, 100)
           for build_name in ("small", "small_no_merge")]
+CASES += [("tb_snoop_bound", "test_snoop_bound_queued_forced", build_name, 101)
+          for build_name in ("default", "small")]
+CASES += [("tb_snoop_bound", "test_snoop_bound_queued_random", build_name, seed)
+          for build_name, seed in (("small", 102), ("small_no_merge", 103))]
 CASES += [("tb_reissue_order", name, "small", 91) for name in
           ("test_reissue_order_writes", "test_reissue_order_reads", "test_reissue_order_equal_ages")]
 CASES += [("tb_reissue_order", "test_reissue_order_random", build_name, seed)
