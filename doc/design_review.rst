@@ -71,6 +71,11 @@ No. Case                                                                        
 26  A read is ordered but cannot leave the AR queue (read trackers full, RREADY low) while more than 32,768 strict AWs are accepted and committed. Compared modulo 2^16, the committed sequence then looks older than the stamp, the read is judged unordered again, a later window can fail it, and a_gate_ordered fires.           high     AWREADY is held while the accepted strict sequence is 2^14 or more ahead of the stamp of the oldest read in the AR queue (section 5.1 of the interface specification). The read engine flags the sequence one strict AW short of the hold, so the AW that reaches the limit still sets the next AWREADY. A held AW waits only for reads behind accepted strict AWs.   test_read_waits_across_sequence_wrap, assertions a_stamp_distance, a_commit_stamp_distance and a_aw_seq_hold
 27  A containment window stays open while more than 32,768 strict AWs are accepted and fail. A later strict line then compares below the window's first number and commits OKAY while the window is open, and a read stamped above that number is answered from the fabric.                                                          high     The same hold also counts an open window's first number minus one, so at most 2^14 strict AWs enter a window before it is cleared. A closed window's numbers stay within 2^14+1 of the stamps they meet, because the window was bounded while it was open.                                                                                                            test_long_open_window, assertion a_window_distance
 28  A write is retried, and its credit grant comes only after more than 32,768 AWs, most of them relaxed, have been accepted. A request retried meanwhile then compares modulo 2^16 as older than the write, and the bridge reissues it first, against rule 6 of the fabric protocol.                                                medium   AWREADY is held where the next AW would open a new quarter of the AW count (2^14 AWs) while a request whose age lies in the quarter before is pending (section 3.7 of the interface specification). Every age that rule 6 compares then lies less than 2^15 behind the count. Requests that wait without a retry, behind a slow grant or completion, are bounded too. test_retry_waits_across_age_wrap, test_age_hold_read_behind_strict, test_age_hold_unanswered_write, test_age_hold_chained_write, assertion a_retry_age_span
+29  After a lack of RSP.S credits, a home that spends every SNP credit as soon as it comes back keeps eight snoops in the snoop FIFO and twelve in the snoop unit, because a SNP credit was returned when its snoop left the FIFO. Each later snoop then waits 18 to 19 cycles at one answer per cycle, although DAT.O and RSP.S     high     A SNP credit is returned with the snoop's SNP_RSP (section 3.2 of the interface specification), so no more than RX_CREDITS snoops are inside the bridge. The admission limit of the snoop unit could no longer bind and was removed, the answer ring holds RX_CREDITS snoops, and the snoop FIFO became one register stage of the same latency. Section 6 conditions  test_snoop_bound_after_rsps_lack, test_snoop_bound_lack_random, test_snoop_bound_scarce_dato, test_snoop_bound_full_fifo, test_snoop_bound_random, assertions a_snoop_port_bound, a_snoop_port_held and a_snoop_port_order, snoop bound proof of make formal
+    have credits again.                                                                                                                                                                                                                                                                                                                       the bound on the bridge's own DAT.O and RSP.S counters, which section 3.2 gives in terms of the ports.
+30  A strict one-beat write with all strobes low becomes the head while forced commits of younger relaxed lines wait for DAT.O credits. The commit select gave every cycle to a pending forced commit, even one that could not go, so the head, which needs no credit, did not retire and a_head_commit_bounded fired.               high     A forced commit takes the select only while a DAT.O credit is free. Otherwise the head and then the relaxed pick are judged as if no commit were forced (section 4.3).                                                                                                                                                                                                test_empty_head_forced_commits, test_failed_head_forced_commits, test_empty_head_forced_random, unit test head_needs_no_credit, assertions a_free_head_without_credit and a_head_commit_bounded, head bound proof of make formal
+31  A DAT.O lack ends with seven forced commits pending, and the oldest snoop's line sits on the write tracker of the highest index. Forced commits were picked lowest index first while answers leave in decision order, so every answer waits for the oldest snoop's commit, which goes last, and a snoop that arrives as the lack high     Forced commits are selected in the order of the snoop decisions that forced them, from a queue of RX_CREDITS entries (section 4.3), the order in which their answers leave.                                                                                                                                                                                           test_snoop_bound_queued_forced, test_snoop_bound_queued_random, unit test forced_decision_order, assertions a_forced_decision_order and a_snoop_port_bound, snoop bound proof of make formal
+    ends is answered 19 to 20 cycles later with credits in every cycle. Found by the snoop bound proof after the change of row 29.
 === ================================================================================================================================================================================================================================================================================================================================ ======== ===================================================================================================================================================================================================================================================================================================================================================================== =========================================================================================================================================================================================================================================================================================================
 
 4. Review of the Changes
@@ -143,3 +148,25 @@ I4  The OKAY of write X on ID 7 returns and waits in the upstream output registe
 I5  A NIC writes a buffer and then a strict completion entry. The buffer write faults at stage 2 and is terminated, while the completion entry hits, is forwarded and becomes visible, so the host reads old buffer contents behind a valid completion.                                                                                                                                          high     A write terminated by a fault contains its device. Later writes and reads of the device are terminated until software clears it, in a table of 8 devices that falls back to every device when full (section 9, Containment). test_i5_data_then_flag_strict, test_i5_data_then_flag_relaxed, test_i5_clear, test_i5_table_full, the reference model's containment rule in test_random_mix and test_random_tables_under_traffic, and the system test test_flag_contained_after_stage2_fault
 I6  A read fills an IOTLB entry for a page whose leaf has W set and D clear. A later write hits the entry and is reported as a permission fault, where a walk reports an access fault at stage 1, level 3. A stage-2 permission fault on a hit would also lack its IPA, and a device whose context suppresses records would still get one.                                                       medium   A hit whose permissions fail is handled as a miss. The walk reports the exact fault and its fill replaces the old entry (section 5.1, IOTLB, and section 8.2, Fault records).                                                test_i6_permission_after_warm, test_i6_suppressed_after_warm, test_i6_upgrade_without_invalidation
 === ============================================================================================================================================================================================================================================================================================================================================================================================ ======== ============================================================================================================================================================================================================================ ======================================================================================================================================================================================================================================
+
+7. Review of the SNP Credit and Commit Select Changes
+=====================================================
+
+The plan of the changes of rows 29 and 30 was reviewed against the
+requirements, the architecture and the interface specification, without the
+RTL, by a reviewer who had no part in it. The faults found, and their outcomes, are listed below. The
+review also recomputed the answer bound under the new SNP credit rule and
+worked through the initial credits, reset in mid-operation, quiesce,
+containment, phantom-agent and reclaim snoops and two bridges on one home,
+and found no deadlock, because an answer waits only on DAT.O and RSP.S
+credits, which the home must always sink, and on the bridge's own commit and
+merge progress. Its bound of 11 cycles assumed that a snoop waits only for
+its own commit, which row 31 showed to be wrong.
+
+=== ==================================================================================================================================================================================================================================================================== ======== ==================================================================================================================================================================================================================================================================== ========================================================================================================================================================================================================
+No. Failing case                                                                                                                                                                                                                                                         Severity Fix                                                                                                                                                                                                                                                                  Covered by
+=== ==================================================================================================================================================================================================================================================================== ======== ==================================================================================================================================================================================================================================================================== ========================================================================================================================================================================================================
+C1  The home advertises one DAT.O credit and returns it the cycle after each COMMIT. Relaxed 4 KiB bursts surround a strict full-line write H, and whenever it holds a SNP credit the home snoops a granted relaxed line younger than H. Forced commits want about 0.7   high     The head counts the selections it loses to forced commits while it is ready and wins the next one after RX_CREDITS losses, or half of WR_TRACKERS in smaller engines (section 4.3). A forced commit then waits for at most one head turn.                            test_data_head_forced_commits, unit test data_head_turn, assertions a_head_turn_taken and a_head_commit_bounded, head bound proof of make formal
+    credits per cycle against about 0.25 returned, so one is pending whenever a credit is free, and H, which carries data, loses every credit for as long as the snoops go on.
+C2  The answer bound proof let the home send a snoop whenever the snoop FIFO had room and gave RSP.S a credit in every cycle, so it could not reach the backlog of row 29 and claimed a bound that the RTL missed.                                                       medium   The proof environment returns SNP credits as the RTL does, lets RSP.S and DAT.O lack credits for any stretch, and claims the bound only for snoops that see credits in their first 16 cycles.                                                                        snoop bound proof of make formal
+=== ==================================================================================================================================================================================================================================================================== ======== ==================================================================================================================================================================================================================================================================== ========================================================================================================================================================================================================
