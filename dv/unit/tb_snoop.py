@@ -631,7 +631,7 @@ async def snoop_forced_stream(dut):
     forced = [answers[stag].query[1] for stag in stags[:TRACKERS] if answers[stag].query]
     write_figure("snoop_forced_stream", f"admission to answer  {waits} cycles, worst {max(waits)}")
     expect(forced == ["force"] * TRACKERS, f"snooped lines were not all forced: {forced}")
-    # The SNP input register and FIFO take two of the 16 cycles from SNP arrival,
+    # The SNP input register and snoop stage take two of the 16 cycles from SNP arrival,
     # and the RSP.S register one
     expect(max(waits) <= UNIT_SNOOP_BOUND, f"a snoop took {max(waits)} cycles from its admission to its "
            f"answer: {waits}")

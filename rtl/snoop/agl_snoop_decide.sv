@@ -9,9 +9,9 @@ module agl_snoop_decide
   import agl_fabric_pkg::*;
 #(
     parameter  int unsigned SLOTS       = RX_CREDITS,
-    // Longest wait from a decision to the retire of a forced or busy tracker,
-    // as seen through the retire register, while DAT.O has a credit. A
-    // forced commit takes four cycles, and four more if it waits for a merge.
+    // Retire wait past which the unit's answer bound stops counting. A lone
+    // forced commit retires four cycles after its decision. Older forced
+    // commits, a head turn or a missing DAT.O credit can add more.
     parameter  int unsigned RETIRE_WAIT = 8,
     localparam int unsigned SLOT_BITS   = $clog2(SLOTS)
 ) (
@@ -232,8 +232,9 @@ module agl_snoop_decide
 `ifndef SYNTHESIS
 `ifndef AGL_NO_ASSERT
   // Retire wait of each parked slot. The answer bound of the unit pauses
-  // while a retire is owed past RETIRE_WAIT, because only a missing DAT.O
-  // credit, which this unit cannot see, holds a forced commit that long.
+  // while a retire is owed past RETIRE_WAIT, because this unit cannot see
+  // the DAT.O credits. The bound with those credits is checked exactly at the
+  // fabric ports of the top (a_snoop_port_bound).
   localparam int unsigned WAIT_BITS = $clog2(RETIRE_WAIT + 1);
 
   logic [WAIT_BITS-1:0] park_wait_q[SLOTS];

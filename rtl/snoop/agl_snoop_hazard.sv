@@ -867,13 +867,12 @@ module agl_snoop_hazard
   `AGL_ASSERT(a_snp_count, snp_count_q <= SNP_COUNT_BITS'(RX_CREDITS))
 
   // Answer bound. A snoop is answered within SNP_UNIT_BOUND counted cycles of
-  // its admission. With the SNP input register and FIFO ahead and the RSP.S
-  // register behind, that is the limit from SNP arrival to SNP_RSP of the
+  // its admission. With the SNP input register and snoop stage ahead and the
+  // RSP.S register behind, that is the limit from SNP arrival to SNP_RSP of the
   // Interface Specification, section 6. Cycles in which RSP.S has no credit
   // are not counted, nor cycles in which the ordering engine owes a retire
-  // longer than RETIRE_WAIT of the decision stage, which only a missing DAT.O
-  // credit causes. Answers leave in admission order, so a ring of ages in
-  // that order names the one being answered.
+  // longer than RETIRE_WAIT of the decision stage. Answers leave in admission
+  // order, so a ring of ages in that order names the one being answered.
   localparam int unsigned SNP_UNIT_BOUND = 13;
   localparam int unsigned BOUND_BITS = 5;
   localparam int unsigned RING_BITS = $clog2(RX_CREDITS) + 1;

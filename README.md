@@ -38,6 +38,7 @@ are listed under Known issues.
 - 128 write trackers, 256 line records, 256 B slots, 128 read trackers and a 128-entry AR queue, each a parameter.
 - Grant-then-commit with a single-triangle age matrix for the head, one commit per cycle, relaxed writes picked round robin and passing strict ones, and same-line chains.
 - Snoop cancellation with head protection, retry with age-ordered reissue and a retry limit, timeouts with orphan records, and containment windows of strict sequence numbers after a failed write.
+- Each SNP credit returns with its snoop's answer, so at most eight snoops are inside the bridge. Forced commits leave in the order of the snoop decisions, and a snoop is answered within 16 cycles of its arrival while the bridge's DAT.O and RSP.S counters have credits (Interface Specification, section 6). A ready head that loses eight selections in a row to forced commits wins the next one.
 - AW acceptance is held while the 16-bit strict sequence runs 2^14 ahead of a waiting read or an open window (Interface Specification, section 5.1). It is also held at a quarter boundary of the 16-bit AW count while a request from the quarter before is pending (section 3.7), so the reissue order after a retry is exact.
 - Partial-line merge engine (`MERGE_EN`) and relaxed ordering (`RELAXED_EN`), each removable at build time.
 - APB4 registers with an 8-entry error log, an interrupt and a quiesce-and-drain handshake. The C register header is `sw/agl_iocb_regs.h`.
@@ -195,7 +196,7 @@ Each entry below is a failing test, a missed target, an unmet check or a known w
 
 | Item | Reason |
 |---|---|
-| merge window not reachable at the ports | A snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 of the fabric protocol (Interface Specification, section 3.5) no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the unit tests and proof of the ordering engine, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, which the snoop answer proof covers only through its assumption that every forced or busy owner retires within 8 cycles of the decision. |
+| merge window not reachable at the ports | A snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 of the fabric protocol (Interface Specification, section 3.5) no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the unit tests and proof of the ordering engine, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, and the snoop answer proof assumes that no owner is merging at its decision, so this case is outside the proof. |
 | CI time | `.ci/run` on a fresh clone of 0f0f599 with an empty HOME and JOBS=4 passed in 48 minutes beside unit layouts and a synthesis on eight cores. The two-hour limit on a two-core machine was not measured, and the half-hour aim is missed. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | timeout test limits | The timeout tests check the error log only up to its eight entries and the overflow bit in each round, so a line beyond the eighth is checked through its response alone. They allow 10 cycles between a request at the port and the start of its wait, test no timed-out retried read, and change TIMEOUT only while the bridge is idle. |
