@@ -102,7 +102,6 @@ module agl_snoop_fv
   logic         line_ready;
   logic         wreq_valid;
   wreq_t        wreq;
-  logic         snp_ready;
   logic         snp_rsp_valid;
   snp_rsp_msg_t snp_rsp;
   logic         grant_valid;
@@ -151,7 +150,6 @@ module agl_snoop_fv
       .limit_valid_i       (limit_valid_i),
       .limit_tag_i         (tag_of_rec(rec_idx_t'(limit_rec_i))),
       .snp_valid_i         (snp_valid_i),
-      .snp_ready_o         (snp_ready),
       .snp_i               (snp),
       .snp_rsp_valid_o     (snp_rsp_valid),
       .snp_rsp_ready_i     (snp_rsp_ready),
@@ -224,7 +222,7 @@ module agl_snoop_fv
   rec_sel_t                     trk_rec_q  [ WR_TRACKERS];
 
   assign line_fire  = line_valid_i && line_ready;
-  assign snp_fire   = snp_valid_i && snp_ready;
+  assign snp_fire   = snp_valid_i;
   assign line_rec   = line_rec_i;
   assign line_trk   = line_trk_i;
   assign grant_trk  = grant.trk[TRK_BITS-1:0];

@@ -6,8 +6,9 @@ module agl_wr_order_fv
   import agl_pkg::*;
   import agl_fabric_pkg::*;
 #(
-    parameter int unsigned WR_TRACKERS = 4,
-    parameter int unsigned HEAD_BOUND  = 7
+    parameter int unsigned WR_TRACKERS   = 4,
+    parameter int unsigned HEAD_BOUND    = 7,
+    parameter int unsigned HEAD_GO_BOUND = WR_TRACKERS + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,6 +36,10 @@ module agl_wr_order_fv
 
   localparam int unsigned IDX_WIDTH = $clog2(WR_TRACKERS);
   localparam int unsigned COUNT_WIDTH = $clog2(HEAD_BOUND + 1) + 1;
+  localparam int unsigned GO_WIDTH = $clog2(HEAD_GO_BOUND + 1) + 1;
+  localparam int unsigned HEAD_TURN = (RX_CREDITS < WR_TRACKERS / 2) ? RX_CREDITS :
+                                      WR_TRACKERS / 2;
+  localparam int unsigned TURN_WIDTH = $clog2(HEAD_TURN + 1);
 
   typedef logic [IDX_WIDTH-1:0] idx_t;
 
@@ -338,44 +343,54 @@ module agl_wr_order_fv
   // ==========================================================================
 
   // exactly once: a retire finds its line entered and not yet retired
+`ifndef ORDER_FV_PART
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni && retire_valid) begin
       assert (retire.trk < WR_TRACKERS);
       assert (entered[retire_idx]);
     end
   end
+`endif
 
   // a commit with data needs a live grant and a finished merge
+`ifndef ORDER_FV_PART
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni && retire_valid && !retire.no_traffic) begin
       assert (granted_q[retire_idx] && !merging_q[retire_idx] && !failed_q[retire_idx]);
       assert (dato_valid);
     end
   end
+`endif
 
   // strict lines retire in allocation order, behind every older line
+`ifndef ORDER_FV_PART
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni && retire_valid && strict_q[retire_idx]) begin
       assert ((older_q[retire_idx] & entered) == '0);
     end
   end
+`endif
 
   // a failed line retires failed, and only as the head
+`ifndef ORDER_FV_PART
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni && retire_valid && failed_q[retire_idx]) begin
       assert (retire.failed && retire.no_traffic);
       assert ((older_q[retire_idx] & entered) == '0);
     end
   end
+`endif
 
   // A forced line retires through the forced select, also when its merge
   // was in progress at the decision. That it commits only after the merge
   // done is the commit property above.
+`ifndef ORDER_FV_PART
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni && retire_valid && forced_q[retire_idx]) begin
       assert (retire.forced);
     end
   end
+`endif
 
   // DAT.O only against a reserved credit
   logic [2:0] reserved_q;
@@ -388,6 +403,7 @@ module agl_wr_order_fv
     end
   end
 
+`ifndef ORDER_FV_PART
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       assert (!dato_reserve || dato_credit_i);
@@ -395,6 +411,7 @@ module agl_wr_order_fv
       assert (reserved_q <= 3'd2);
     end
   end
+`endif
 
   // bounded head commit: a head that is granted and merged, or holds no
   // grant and is failed or empty, retires within HEAD_BOUND cycles while
@@ -419,11 +436,136 @@ module agl_wr_order_fv
     end
   end
 
+`ifndef ORDER_FV_PART
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       assert (head_wait_q < COUNT_WIDTH'(HEAD_BOUND));
     end
   end
+`endif
+
+  // bounded head commit without a steady credit: the count runs while the
+  // head is ready and either a DAT.O credit is free or the head needs none,
+  // and holds in the other cycles. A head that needs no credit (failed, or
+  // empty, and holding no grant) is thus bounded whatever DAT.O does, and a
+  // head that carries data is bounded in free credits under any stream of
+  // forced commits. The count also runs in the two stages after the select,
+  // so HEAD_GO_BOUND is the head bound of the engine, WR_TRACKERS counted
+  // cycles before the select, plus two.
+  logic                head_needs_credit;
+  logic                head_can_go;
+  logic                head_retiring;
+  logic                head_known_q;
+  idx_t                head_idx_q;
+  logic [GO_WIDTH-1:0] head_go_wait_q;
+
+  assign head_needs_credit = granted_q[head_idx] && !failed_q[head_idx];
+  assign head_can_go       = dato_credit_i || !head_needs_credit;
+  assign head_retiring     = retire_valid && (retire_idx == head_idx);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_known_q   <= 1'b0;
+      head_idx_q     <= '0;
+      head_go_wait_q <= '0;
+    end else begin
+      head_known_q <= head_valid && head_ready && !head_retiring;
+      head_idx_q   <= head_idx;
+      if (!head_valid || !head_ready || head_retiring) begin
+        head_go_wait_q <= '0;
+      end else begin
+        head_go_wait_q <= ((head_known_q && (head_idx_q == head_idx)) ? head_go_wait_q : '0) +
+                          GO_WIDTH'(head_can_go);
+      end
+    end
+  end
+
+`ifdef ORDER_FV_HEAD_GO
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      assert (head_go_wait_q < GO_WIDTH'(HEAD_GO_BOUND));
+    end
+  end
+`endif
+
+  // Forced select, judged at the retire two cycles later. In a cycle with a
+  // DAT.O credit and a forced line whose merge has ended, the line of the
+  // earliest force among them is selected, unless the head takes a turn. A
+  // turn selects another line or none, and at least HEAD_TURN selects in
+  // force order go between two turns. Without a credit no forced line is
+  // selected. The snoop answer proof builds its model of the ordering engine
+  // on exactly this rule.
+  logic [WR_TRACKERS-1:0]                  forced_ready;
+  logic [WR_TRACKERS-1:0]                  forced_ready_q [2];
+  logic [            1:0]                  forced_credit_q;
+  logic [WR_TRACKERS-1:0]                  retire_onehot;
+  logic [WR_TRACKERS-1:0]                  retire_onehot_q[2];
+  logic [WR_TRACKERS-1:0][WR_TRACKERS-1:0] forced_before_q;
+  logic [WR_TRACKERS-1:0]                  forced_pool;
+  logic                                    forced_retire;
+  logic                                    forced_in_order;
+  logic                                    forced_turn;
+  logic                                    forced_without_credit;
+  logic [ TURN_WIDTH-1:0]                  forced_run_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
+      forced_ready[t]  = entered[t] && forced_q[t] && !merging_q[t];
+      retire_onehot[t] = retire_valid && (retire_idx == idx_t'(t));
+    end
+  end
+
+  // Lines selected one and two cycles before the judged cycle retire in the
+  // two cycles before the judged retire. A line in the pool cannot be forced
+  // again before it retires, so the force order of the pool still holds at
+  // the judged retire.
+  assign forced_pool           = forced_ready_q[1] & ~retire_onehot_q[0] & ~retire_onehot_q[1];
+  assign forced_retire         = (forced_pool & retire_onehot) != '0;
+  assign forced_in_order       = forced_credit_q[1] && forced_retire &&
+                                 ((forced_before_q[retire_idx] & forced_pool) == '0);
+  assign forced_turn           = forced_credit_q[1] && (forced_pool != '0) && !forced_in_order;
+  assign forced_without_credit = !forced_credit_q[1] && forced_retire;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      forced_ready_q[0]  <= '0;
+      forced_ready_q[1]  <= '0;
+      forced_credit_q    <= '0;
+      retire_onehot_q[0] <= '0;
+      retire_onehot_q[1] <= '0;
+      forced_before_q    <= '0;
+      forced_run_q       <= '0;
+    end else begin
+      forced_ready_q[0]  <= forced_ready;
+      forced_ready_q[1]  <= forced_ready_q[0];
+      forced_credit_q    <= {forced_credit_q[0], dato_credit_i};
+      retire_onehot_q[0] <= retire_onehot;
+      retire_onehot_q[1] <= retire_onehot_q[0];
+
+      // force order: a new force comes after every live one
+      if (snp_query_valid_i && snp_force_i) begin
+        forced_before_q[query_idx] <= forced_q;
+        for (int unsigned t = 0; t < WR_TRACKERS; t++) begin
+          forced_before_q[t][query_idx] <= 1'b0;
+        end
+      end
+
+      if (forced_turn) begin
+        forced_run_q <= '0;
+      end else if (forced_in_order && (forced_run_q != TURN_WIDTH'(HEAD_TURN))) begin
+        forced_run_q <= forced_run_q + 1'b1;
+      end
+    end
+  end
+
+`ifdef ORDER_FV_FORCED
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      assert (!forced_turn || (forced_run_q == TURN_WIDTH'(HEAD_TURN)));
+      assert (!forced_without_credit);
+    end
+  end
+`endif
 
   // ==========================================================================
   // Cover points
