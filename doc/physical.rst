@@ -176,23 +176,23 @@ Unit      Die (um)       Cells final Hold cells Unrouted DRC WC setup WC hold BC
 front end 82.8 x 82.8    22,973      2,886      0        0   +49.5    +39.6   +477.2   +17.4   43         6.8
 merge     40.3 x 40.3    5,586       1,049      0        0   +220.8   +17.3   +382.1   +4.9    35         2.0
 control   42.4 x 42.4    5,451       329        0        0   +142.6   +9.6    +234.6   +6.2    43         3.6
-ordering  48.0 x 48.0    7,373       1,085      0        0   +72.1    +10.3   +232.5   +0.4    36         2.9
+ordering  50.1 x 50.1    7,988       1,121      0        0   +51.4    +15.8   +222.3   +0.4    48         3.8
 buffers   136.8 x 136.8  8,944       3,182      0        0   +196.9   +33.6   +304.6   +21.1   27         7.0
-fabric    71.3 x 71.3    20,312      4,597      0        0   +201.6   +32.1   +426.1   +13.1   52         5.8
+fabric    66.3 x 66.3    18,017      4,199      0        0   +276.8   +29.4   +463.0   +10.4   96         5.1
 read      95.8 x 95.8    31,981      6,686      0        0   +403.1   +19.9   +654.2   +0.4    87         9.1
-snoop     84.5 x 84.5    21,536      279        0        0   +25.9    +17.3   +165.1   +11.9   67         7.3
+snoop     83.9 x 83.9    21,293      276        0        0   +25.2    +16.6   +143.3   +8.3    136        7.3
 ========= ============== =========== ========== ======== === ======== ======= ======== ======= ========== ===========
 
 The buffers unit takes its hold cells at the macro data pins (section 2.2).
 
 The worst setup path of the snoop unit runs from the query register to
 ``snp_query_valid_o``, whose query compare must end by the 0.22 point of the
-cycle, and leaves +25.9 ps at WC. The router of the snoop unit ended its
-fifth pass with no violation (7,083, 1,049, 728, 4 and 0 after each pass),
+cycle, and leaves +25.2 ps at WC. The router of the snoop unit ended its
+fifth pass with no violation (6,874, 955, 724, 8 and 0 after each pass),
 with its clock pin fixed as section 1 gives.
 
-4.2 Runs that did not finish
-----------------------------
+4.2 Other runs
+--------------
 
 Two earlier runs of the front end from the same revision did not finish.
 The first reached the third detailed-routing pass with 202 violations left
@@ -202,15 +202,20 @@ detailed routing to give the snoop and read routes its memory. The third,
 listed above, ended its fourth router pass with no violation (4,753, 461,
 339, 22 and 0 after each pass).
 
+The ordering engine was also laid out from revision 76b7294, before forced
+commits were queued in decision order. That run passed (7,524 cells, +138.0
+ps WC setup, +0.4 ps BC hold) and is superseded by the run listed above.
+
 4.3 Revisions
 -------------
 
-The merge, control and ordering units were laid out from the flow of revision
+The merge and control units were laid out from the flow of revision
 0a37bc4, the buffers unit from 5aa2a20 with the settings of revision 74b8a22,
-the read engine and fabric from 5aa2a20, and the snoop unit and the
-front end from 271ee21. The RTL of each unit at its revision is the RTL of
-the current revision, and so are the constraints and flow settings that apply
-to it.
+the read engine from 5aa2a20, the front end from 271ee21, the fabric and the
+snoop unit from 5e0df76, and the ordering engine from 0971c89 with the
+forced queue of revision 5c136df. The RTL of each unit at its revision is
+the RTL of the current revision, apart from comments and simulation-only
+checks, and so are the constraints and flow settings that apply to it.
 
 5. Memory and Run Time
 ======================
