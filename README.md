@@ -166,7 +166,7 @@ Most top-level tests run at reduced sizes (32 write and read trackers, 64 record
 
 ## Measured results
 
-The results are listed below. The revision is the commit measured. The RTL of the bridge last changed at revision 271ee21 (snoop answer bound and timeouts) and 5aa2a20 (reissue order), and later commits change only documents, tests, models and the flow. A row measured on an earlier revision (the reduced synthesis, the regression, the protocol models and the age matrix) predates those changes to the snoop unit and the read trackers. The performance runs use the full-size default build, cover at least 20,000 lines each and assert their targets.
+The results are listed below. The revision is the commit measured. The RTL of the bridge last changed at revision 82ef304 (SNP credit returned with the answer, snoop stage), b02c49d (commit select with DAT.O credit and head turn) and 5c136df (forced commits in decision order), and later commits change only documents, tests, proofs, comments and simulation checks. A row measured on an earlier revision (the reduced synthesis, the regression, the protocol models and the age matrix) predates those changes and the earlier ones to the snoop unit and the read trackers. The performance runs use the full-size default build, cover at least 20,000 lines each and assert their targets.
 
 | Check or target | Result | Make target | Revision |
 |---|---|---|---|
@@ -184,11 +184,11 @@ The results are listed below. The revision is the commit measured. The RTL of th
 | Protocol models | all twenty configurations pass, each with every enabled cover point reached and under the five-minute limit: snoop 130,007 states in 24 s, retry 1,343,434 in 246 s, fault 1,024,261 in 154 s, two-window containment 632,457 in 100 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 20 s, faulted partial write 48,526 in 5 s, two reads across two clears 1,222,740 in 92 s, read with a faulted partial write 1,008,887 in 79 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 42 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 91 s, poisoned `READ_DATA` 312,966 in 28 s, phantom read with `ERROR` and a clear 1,575,810 in 141 s, `COMP` with error 1,007,202 in 124 s, two reads of the last line 313,085 in 25 s, phantom read with a timeout and a clear 2,283,882 in 184 s, three windows with a relaxed write 1,667,077 in 158 s, pipeline model 42,352 in 2 s. One run of the target, 91 minutes in all with the verifier builds, at a load average of 8 to 19 beside the layouts | `make model` | 843ed1e |
 | Deliberate model bugs | all ten deliberate test bugs of the Interface Specification, section 12.5 (five read-gate bugs and one bug for each of the five newest configurations, each applied to a copy of the model) are caught, each with a counterexample of 6 to 25 steps. 23 minutes in all | `make model-faulty` | 843ed1e |
 | Regression (every run passes) | 600 runs of `test_random_mixed`, `test_phantom_dirty_lines_random`, `test_fault_mix` and `test_fault_mix_dense` on seeds 1001 to 1050 and the three reduced builds all passed, in 59.7 minutes on 3 workers beside five unit layouts and a synthesis | `make regress` | 97c75b8 |
-| Full-size synthesis (no negative setup slack at 2.604 ns, no failing endpoint, every output from a flop, each checked by the target) | 942,984 cells, 121,446 um2 with 19 macros, 103,639 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +744.0 ps (control). Per unit: front end +961.6, ordering +790.6, snoop +1,092.9, read +1,035.2, fabric +1,205.3, merge +1,233.0, buffers +1,547.4, control +744.0 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,421.8 ps. Mapped in 18 minutes with the area script beside unit layouts and a test run, 2.6 GB peak | `make synth` | 0f0f599 |
+| Full-size synthesis (no negative setup slack at 2.604 ns, no failing endpoint, every output from a flop, each checked by the target) | 940,847 cells, 121,079 um2 with 19 macros, 103,306 flops, worst setup slack on flop D pins and macro inputs before placement at the slow corner +665.5 ps (control). Per unit: front end +961.6, ordering +800.6, snoop +1,043.7, read +1,035.3, fabric +1,205.3, merge +1,148.7, buffers +1,547.4, control +665.5 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,421.8 ps. Mapped with the area script beside unit layouts, formal runs and a test run, 2.6 GB peak. The control unit did not change since the previous run (+744.0 ps), so its figure moved with the mapping alone | `make synth` | 0971c89 with the forced queue of 5c136df |
 | Reduced synthesis (32/32/64/64/32 sizes, speed script) | 225,703 cells, 35,010 um2 with 19 macros, 31,886 flops, worst setup slack +736.1 ps (ordering). Per unit: front end +1,058.2, ordering +736.1, snoop +1,283.5, read +940.8, fabric +1,159.8, merge +1,461.0, buffers +1,712.0, control +918.4 ps. No data endpoint fails and every output is driven by a flop. 14 minutes in all | `make synth-reduced` | 26ed841 |
 | Age matrix alone at 128 entries | 98,300 cells and 8,128 flops, against 180,989 cells and 16,384 flops before the single-triangle rework | `make age-area` | b1762d1, and 976fe15 before it |
-| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC, hold checked on both sides of every net between units) | every unit passes: front end (22,973 cells), merge (5,586), control (5,451), ordering (7,373), buffers (8,944 with 19 macros), fabric (20,312), read (31,981) and snoop (21,536), with worst WC setup +25.9 ps (snoop) and worst hold +0.4 ps (ordering and read, BC). Details are in the Physical Layout document, section 4 | `make pnr` | merge, control and ordering 0a37bc4, buffers 74b8a22 (same RTL as 5aa2a20), read and fabric 5aa2a20, snoop and front end 271ee21, each with the RTL and flow settings of the current revision |
-| Netlist simulation | netlist of the top at the layout sizes (88,857 cells) in Icarus: started from unknown state, all 17 control outputs are known in every one of 205 sampled cycles from the fourth reset cycle on, and `test_incr_full_lines` (43 s) and `test_read_behind_strict_write` (117 s) pass through the home and reference models. About 7 minutes in all | `make gls` | 0f0f599 |
+| Layout at the layout sizes (every net routed, no DRC violation, no negative setup or hold slack at WC and BC, hold checked on both sides of every net between units) | every unit passes: front end (22,973 cells), merge (5,586), control (5,451), ordering (7,988), buffers (8,944 with 19 macros), fabric (18,017), read (31,981) and snoop (21,293), with worst WC setup +25.2 ps (snoop) and worst hold +0.4 ps (ordering and read, BC). Details are in the Physical Layout document, section 4 | `make pnr` | merge and control 0a37bc4, buffers 74b8a22 (same RTL as 5aa2a20), read 5aa2a20, front end 271ee21, fabric and snoop 5e0df76, ordering 0971c89 with the forced queue of 5c136df, each with the RTL and flow settings of the current revision |
+| Netlist simulation | netlist of the top at the layout sizes (87,007 cells) in Icarus: started from unknown state, all 17 control outputs are known in every one of 205 sampled cycles from the fourth reset cycle on, and `test_incr_full_lines` (58 s) and `test_read_behind_strict_write` (160 s) pass through the home and reference models. About 10 minutes in all | `make gls` | da34610 |
 
 ## Known issues
 
