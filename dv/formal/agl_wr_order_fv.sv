@@ -444,6 +444,47 @@ module agl_wr_order_fv
   end
 `endif
 
+  // Strengthening invariants on the forced queue and the head turn, each
+  // proved with the rest. Without them abc pdr did not settle the forced
+  // retire and the head bound above within 44 minutes.
+  logic [WR_TRACKERS-1:0] queue_named;
+  logic                   queue_twice;
+  logic                   queue_ready_wrong;
+  logic                   head_in_pipe;
+
+  always_comb begin
+    queue_named       = '0;
+    queue_twice       = 1'b0;
+    queue_ready_wrong = 1'b0;
+    for (int unsigned e = 0; e < u_order.FORCED_SLOTS; e++) begin
+      if (u_order.slot_valid_q[e]) begin
+        queue_twice = queue_twice || queue_named[u_order.slot_trk_q[e]];
+        queue_named[u_order.slot_trk_q[e]] = 1'b1;
+        queue_ready_wrong = queue_ready_wrong ||
+                            (u_order.slot_ready_q[e] != u_order.forced_q[u_order.slot_trk_q[e]]);
+      end
+    end
+  end
+
+  assign head_in_pipe = (u_order.s2_valid_q && u_order.s2_onehot_q[head_idx]) ||
+                        (u_order.s3_valid_q && (u_order.s3_trk_q == head_idx));
+
+`ifndef ORDER_FV_PART
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      assert (queue_named == (u_order.forced_q | u_order.pending_q));
+      assert (!queue_twice);
+      assert (!queue_ready_wrong);
+      assert (u_order.head_lost_q <= u_order.HEAD_TURN);
+      assert ((u_order.forced_first & (u_order.forced_first - 1'b1)) == '0);
+      assert ((|u_order.forced_first) == u_order.forced_hit);
+      assert ((u_order.forced_first & ~(u_order.slot_valid_q & u_order.slot_ready_q)) == '0);
+      assert (!(head_valid && !head_in_pipe) ||
+              (head_wait_q <= COUNT_WIDTH'(u_order.head_lost_q) + COUNT_WIDTH'(2)));
+    end
+  end
+`endif
+
   // bounded head commit without a steady credit: the count runs while the
   // head is ready and either a DAT.O credit is free or the head needs none,
   // and holds in the other cycles. A head that needs no credit (failed, or
@@ -494,7 +535,7 @@ module agl_wr_order_fv
   // turn selects another line or none, and at least HEAD_TURN selects in
   // force order go between two turns. Without a credit no forced line is
   // selected. The snoop answer proof builds its model of the ordering engine
-  // on exactly this rule.
+  // on this rule.
   logic [WR_TRACKERS-1:0]                  forced_ready;
   logic [WR_TRACKERS-1:0]                  forced_ready_q [2];
   logic [            1:0]                  forced_credit_q;
