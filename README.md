@@ -170,15 +170,15 @@ The results are listed below. The revision is the commit measured. The RTL of th
 
 | Check or target | Result | Make target | Revision |
 |---|---|---|---|
-| Strict full-line writes, one ID, 4 KiB bursts, 80-cycle grants, no snoops (target at least 0.9 lines per cycle) | 0.995 lines per cycle, 20,480 lines (`test_write_throughput`) | `make test` | 0f0f599 |
-| Reads on 16 IDs, 100-cycle data latency (target at least 0.85 lines per cycle) | 0.994 lines per cycle, 20,480 lines (`test_read_throughput`) | `make test` | 0f0f599 |
-| 50/50 mix, 1 to 64 full lines per transfer (target at least 1.2 lines per cycle, no snoop over 24 cycles) | 1.877 lines per cycle, 20,523 lines, 6.7% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_bursts`) | `make test` | 0f0f599 |
-| 50/50 mix, single-line transfers (same target) | 1.853 lines per cycle, 20,480 lines, 7.0% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single`) | `make test` | 0f0f599 |
-| 50/50 mix, single-line transfers, 150-cycle `COMP` for the B-slot budget (same target) | 1.852 lines per cycle, 20,480 lines, 7.1% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`) | `make test` | 0f0f599 |
-| Lint and elaboration of the three builds | clean | `make lint`, `make elab` | 0f0f599 |
-| Test cases | 452 cases of both blocks: 451 passed and the IOMMU's known issue `test_cold_nested_walk` failed, in 8.3 minutes on 4 workers beside two unit layouts and a synthesis | `make test` | 0f0f599 |
-| Coverage (target 90% of lines and of branches, every cover point hit) | 193 runs merged: 98.9% of lines (2,061 of 2,083) and 99.2% of branches (613 of 618) of `rtl/`, with 238 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.1% and 97.4%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.8%, read 100% and 100%, snoop 98.2% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 0f0f599 |
-| Proofs | all 14 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). By k-induction (yices): every snoop answered within 16 cycles of its arrival on SNP, on the decision stage with the snoop FIFO and its input register, twelve admitted snoops and forced commits in every cycle, assuming that every forced or busy owner retires within 8 cycles of its decision, with a cover run that reaches a 15-cycle answer. Bounded: one live grant per line in a four-record snoop unit to depth 16 | `make formal` | 0f0f599 |
+| Strict full-line writes, one ID, 4 KiB bursts, 80-cycle grants, no snoops (target at least 0.9 lines per cycle) | 0.995 lines per cycle, 20,480 lines (`test_write_throughput`) | `make test` | 7910767 |
+| Reads on 16 IDs, 100-cycle data latency (target at least 0.85 lines per cycle) | 0.994 lines per cycle, 20,480 lines (`test_read_throughput`) | `make test` | 7910767 |
+| 50/50 mix, 1 to 64 full lines per transfer (target at least 1.2 lines per cycle, no snoop over 24 cycles) | 1.877 lines per cycle, 20,523 lines, 6.7% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_bursts`) | `make test` | 7910767 |
+| 50/50 mix, single-line transfers (same target) | 1.853 lines per cycle, 20,480 lines, 7.0% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single`) | `make test` | 7910767 |
+| 50/50 mix, single-line transfers, 150-cycle `COMP` for the B-slot budget (same target) | 1.852 lines per cycle, 20,480 lines, 7.1% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`) | `make test` | 7910767 |
+| Lint and elaboration of the three builds | clean | `make lint`, `make elab` | 7910767 |
+| Test cases | 474 cases of both blocks: 473 passed and the IOMMU's known issue `test_cold_nested_walk` failed as expected, in 15.1 minutes on 4 workers beside a unit layout and proof runs | `make test` | 7910767 |
+| Coverage (target 90% of lines and of branches, every cover point hit) | 212 runs merged: 99.0% of lines (2,090 of 2,112) and 99.2% of branches (623 of 628) of `rtl/`, with 272 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.2% and 97.6%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.9%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 7910767 |
+| Proofs | all 16 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included, with strengthening invariants on the forced queue and the head turn that are proved with them), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded (abc bmc3) at four trackers: a ready head retires within 6 cycles counted while a DAT.O credit is free or not needed, to depth 20, and forced commits are selected in the order of their forces, with head turns at least two in-order selects apart, to depth 16. By k-induction (yices, depth 18): every snoop is answered within 16 cycles of its arrival on SNP while the bridge's DAT.O and RSP.S counters have credits in its first 16 cycles, and a parked snoop retires within 12 cycles of its decision while DAT.O has credits, with the fabric engine's SNP input, snoop stage, SNP credit return and RSP.S counter and the decision stage with eight answer slots, and a home that may withhold RSP.S and DAT.O credits for any stretch. A cover run reaches a snoop answered behind seven others after a lack. Bounded: one live grant per line in a four-record snoop unit to depth 16. A version of the snoop harness that still modelled the snoop FIFO and the admission limit found a 38-step trace on the revision before the SNP credit change, and the head bound fails at step 13 on the revision before the commit select change | `make formal` | a7a0414 |
 | Mutants (30 faults, at most two waived) | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. `dv/mutants/mutants.tsv` names each catching test | `make mutants` | 0f0f599 |
 | CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME and JOBS=4 passed in 48 minutes, beside two to three unit layouts, a synthesis and a netlist run on eight cores, so its time says little about the aim | `.ci/run` | 0f0f599 |
 | Protocol models | all twenty configurations pass, each with every enabled cover point reached and under the five-minute limit: snoop 130,007 states in 24 s, retry 1,343,434 in 246 s, fault 1,024,261 in 154 s, two-window containment 632,457 in 100 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 20 s, faulted partial write 48,526 in 5 s, two reads across two clears 1,222,740 in 92 s, read with a faulted partial write 1,008,887 in 79 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 42 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 91 s, poisoned `READ_DATA` 312,966 in 28 s, phantom read with `ERROR` and a clear 1,575,810 in 141 s, `COMP` with error 1,007,202 in 124 s, two reads of the last line 313,085 in 25 s, phantom read with a timeout and a clear 2,283,882 in 184 s, three windows with a relaxed write 1,667,077 in 158 s, pipeline model 42,352 in 2 s. One run of the target, 91 minutes in all with the verifier builds, at a load average of 8 to 19 beside the layouts | `make model` | 843ed1e |
@@ -203,8 +203,9 @@ Each entry below is a failing test, a missed target, an unmet check or a known w
 | reissue order checks | The reissue order tests judge each credited request against the requests retried at least 16 cycles before its `CRD_GRANT`, not against the take-up edge of section 3.5, rule 6 of the Interface Specification, so a pick that is late by fewer than 16 cycles passes. REQ.W and REQ.R are not ordered against each other, so a credited write and a credited read that could have answered their credit grants in either order are accepted in either order. The write-first rule for equal ages (section 3.7) is checked only with one credit grant outstanding at a time (`test_reissue_order_equal_ages`). |
 | layout | Each unit is laid out alone, so paths between units are covered only by the port budgets. The hold budget assumes that the assembled block brings the clock to the clock ports of two units that share a net within 40 ps of each other, which no run checks. One SDC serves both corners, so WC hold is timed against the 100 ps arrival and costs up to 6,686 hold cells in a unit (read). The register-file macro has one timing model, which is used at both corners. |
 | netlist simulation | `make gls` runs the netlist before placement, without delays and at the layout sizes, with two directed tests. It is outside CI. |
-| snoop and reorder buffer proofs | One live grant per line is proved only to depth 16 (an unbounded run did not finish in 20 minutes), and the delivery bound of the reorder buffer only at two trackers. The snoop answer bound is proved by k-induction on the decision stage with the snoop FIFO and its input register, under the assumption that the ordering engine retires every forced or busy owner within 8 cycles of the decision. That assumption is reasoned, not proved: the ordering engine picks forced commits by fixed priority, so two forced commits pending together could in principle keep one waiting longer. A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states that the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. The two lookup cycles ahead of the snoop decision are reasoned, not proved. |
+| snoop and reorder buffer proofs | One live grant per line is proved only to depth 16 (an unbounded run did not finish in 20 minutes), and the delivery bound of the reorder buffer only at two trackers. The snoop answer bound is proved on the decision stage and the fabric engine under four assumptions that are not proved: the lookup takes two cycles as in the snoop unit, the ordering engine selects one forced tracker per cycle with a DAT.O credit in force order apart from head turns (checked on the engine only at four trackers and to depth 16), a busy owner joins an older snoop's tracker or was selected one or two cycles before, and no owner is merging at its decision. The head bound and the forced order of the ordering engine are bounded proofs, because abc pdr did not settle them in five minutes. The snoop unit's own answer assertion (a_snp_answer_bound) stops counting past 8 cycles of retire wait, while the proof shows 12 reachable with credits, so that unit check is weaker than its bound and the exact bound is checked only at the fabric ports (a_snoop_port_bound). A k-induction of one live grant per line at depth 6, with about 30 strengthening invariants in a copy of the harness that is not kept, failed its induction step on states that the harness environment allows but the fabric rules forbid, and abc pdr on the same copy was stopped undecided after 20 minutes. |
 | proof harness inputs | A merge done that arrives after a drop is outside the environment of the ordering proof (the merge engine excludes it, and simulation checks it). The ordering proof and unit bench query only trackers that hold or receive a grant, while the snoop unit also queries a tracker whose record was still requesting at the lookup (force and drop stay low and the answer is `RELEASED`), which is reasoned, not proved. |
+| head turn and forced order at the ports | A forced commit waits for at most the older forced commits and one head turn, and a ready head for at most RX_CREDITS forced commits in a row. With DAT.O credits scarce and snoops steady, forced commits still take most credits, so the head commits about once per nine credits, which `test_data_head_forced_commits` checks only against the turn count. `agl_snoop_request.c_credited_held` (a credited write request held at the REQ.W stage) is hit by no test. The reach check of the earlier snoop bound tests asks for seven snoops ahead of a new one, the most the SNP credits allow, and `test_snoop_bound_full_fifo` keeps its name although the snoop FIFO is now one register stage. |
 | protocol model gaps | No model configuration checks a phantom agent together with a read and a partial write or a second clear, or with two reads, a third window together with partial or second-bridge writes, two reads of the last line together with second-bridge writes, or a `COMP` with error together with a phantom agent, `ERROR`, a clear or a second read (Interface Specification, section 12.1). The model has no R or B channel, so RRESP and BRESP are not checked there. The model gives up the reissue of a failed or timed-out retried line, where the bridge spends it (section 12.1), so that path is checked only in simulation. Once any fault has occurred, no model property requires that a line outside every window and without a fault of its own still commits, and a deliberate bug of that kind passes msg_threerlx (section 12.5). |
 | full-size mapping script | With the speed script of the flow, a full-size run spent over half an hour in ABC on four units and was stopped, so `make synth` uses the area script. |
 | reset at time zero in simulation | A flop with asynchronous reset that starts in reset sees no falling edge, so its first-edge value is random until the first clock. The testbench checks outputs from the second edge. |
