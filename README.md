@@ -180,7 +180,7 @@ The results are listed below. The revision is the commit measured. The RTL of th
 | Coverage (target 90% of lines and of branches, every cover point hit) | 212 runs merged: 99.0% of lines (2,090 of 2,112) and 99.2% of branches (623 of 628) of `rtl/`, with 272 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.2% and 97.6%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.9%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 7910767 |
 | Proofs | all 16 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included, with strengthening invariants on the forced queue and the head turn that are proved with them), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded (abc bmc3) at four trackers: a ready head retires within 6 cycles counted while a DAT.O credit is free or not needed, to depth 20, and forced commits are selected in the order of their forces, with head turns at least two in-order selects apart, to depth 16. By k-induction (yices, depth 18): every snoop is answered within 16 cycles of its arrival on SNP while the bridge's DAT.O and RSP.S counters have credits in its first 16 cycles, and a parked snoop retires within 12 cycles of its decision while DAT.O has credits, with the fabric engine's SNP input, snoop stage, SNP credit return and RSP.S counter and the decision stage with eight answer slots, and a home that may withhold RSP.S and DAT.O credits for any stretch. A cover run reaches a snoop answered behind seven others after a lack. Bounded: one live grant per line in a four-record snoop unit to depth 16. A version of the snoop harness that still modelled the snoop FIFO and the admission limit found a 38-step trace on the revision before the SNP credit change, and the head bound fails at step 13 on the revision before the commit select change | `make formal` | a7a0414 |
 | Mutants (30 faults, at most two waived) | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. M22 left it because the snoop FIFO became one register stage, and M35 was drawn in its place (`draw.py --append fabric control`). `dv/mutants/mutants.tsv` names each catching test | `make mutants` | a7a0414 |
-| CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME passed in 83 minutes on eight cores with no other run beside it: the tests took 10 minutes, the proofs about 50 (the forced order task 26 minutes and the snoop bound 10), and both mutant tables about 30 | `.ci/run` | a7a0414 |
+| CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME passed in 83 minutes on eight cores with no other run beside it: the tests took 10 minutes, the proofs about 50 (the forced order task 26 minutes and the snoop bound 10), and both mutant tables about 35 | `.ci/run` | a7a0414 |
 | Protocol models | all twenty configurations pass, each with every enabled cover point reached and under the five-minute limit: snoop 130,007 states in 24 s, retry 1,343,434 in 246 s, fault 1,024,261 in 154 s, two-window containment 632,457 in 100 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 20 s, faulted partial write 48,526 in 5 s, two reads across two clears 1,222,740 in 92 s, read with a faulted partial write 1,008,887 in 79 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 42 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 91 s, poisoned `READ_DATA` 312,966 in 28 s, phantom read with `ERROR` and a clear 1,575,810 in 141 s, `COMP` with error 1,007,202 in 124 s, two reads of the last line 313,085 in 25 s, phantom read with a timeout and a clear 2,283,882 in 184 s, three windows with a relaxed write 1,667,077 in 158 s, pipeline model 42,352 in 2 s. One run of the target, 91 minutes in all with the verifier builds, at a load average of 8 to 19 beside the layouts | `make model` | 843ed1e |
 | Deliberate model bugs | all ten deliberate test bugs of the Interface Specification, section 12.5 (five read-gate bugs and one bug for each of the five newest configurations, each applied to a copy of the model) are caught, each with a counterexample of 6 to 25 steps. 23 minutes in all | `make model-faulty` | 843ed1e |
 | Regression (every run passes) | 600 runs of `test_random_mixed`, `test_phantom_dirty_lines_random`, `test_fault_mix` and `test_fault_mix_dense` on seeds 1001 to 1050 and the three reduced builds all passed, in 59.7 minutes on 3 workers beside five unit layouts and a synthesis | `make regress` | 97c75b8 |
