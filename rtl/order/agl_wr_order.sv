@@ -1030,16 +1030,24 @@ module agl_wr_order
     end
   end
 
-  always_comb begin
-    ref_oldest_valid = 1'b0;
-    ref_oldest_idx   = '0;
+  // Member with the smallest stamp
+  function automatic idx_t oldest_stamped(
+      input trk_vec_t members, input longint unsigned stamps[WR_TRACKERS], output logic found);
+    idx_t oldest;
+
+    found  = 1'b0;
+    oldest = '0;
     for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
-      if (uncommitted[i] &&
-          (!ref_oldest_valid || (ref_stamp_q[i] < ref_stamp_q[ref_oldest_idx]))) begin
-        ref_oldest_valid = 1'b1;
-        ref_oldest_idx   = idx_t'(i);
+      if (members[i] && (!found || (stamps[i] < stamps[oldest]))) begin
+        found  = 1'b1;
+        oldest = idx_t'(i);
       end
     end
+    return oldest;
+  endfunction
+
+  always_comb begin
+    ref_oldest_idx = oldest_stamped(uncommitted, ref_stamp_q, ref_oldest_valid);
     for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
       uncommitted_next[i] = (state_d[i] == TRK_WAIT) || (state_d[i] == TRK_GRANTED);
       granted[i]          = (state_q[i] == TRK_GRANTED);
@@ -1131,20 +1139,12 @@ module agl_wr_order
   end
 
   always_comb begin
-    ref_forced_valid = 1'b0;
-    ref_forced_idx   = '0;
-    for (int unsigned i = 0; i < WR_TRACKERS; i++) begin
-      if (forced_q[i] &&
-          (!ref_forced_valid || (ref_force_stamp_q[i] < ref_force_stamp_q[ref_forced_idx]))) begin
-        ref_forced_valid = 1'b1;
-        ref_forced_idx   = idx_t'(i);
-      end
-    end
+    ref_forced_idx = oldest_stamped(forced_q, ref_force_stamp_q, ref_forced_valid);
   end
 
   `AGL_ASSERT(
       a_forced_decision_order,
-      (select_valid && select_forced && dato_credit_i && !(head_turn && head_open)) |-> (select_idx == ref_forced_idx))
+      (select_valid && select_forced && dato_credit_i && !(head_turn && head_open)) |-> (ref_forced_valid && (select_idx == ref_forced_idx)))
 
   // forced queue: one entry per forced or pending tracker, ready exactly
   // while its tracker is forced, and room for every force
