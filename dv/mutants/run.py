@@ -73,10 +73,6 @@ IOMMU_UNIT_TESTS = {
     "csr":    [IOMMU_SMALL],
 }
 
-# IOMMU units whose rows are run. The IOTLB, response unit and write data
-# router each have a survivor that no test kills yet, so their rows wait.
-IOMMU_JOINED = {"txq", "walker", "wcache", "csr"}
-
 # A run is a kill only when a check fails: a reference or testbench check, an
 # expected or unexpected PSLVERR seen by the APB host, an RTL assertion, or
 # the cycle watchdog. A crash, a testbench error or a time-out is not.
@@ -338,12 +334,6 @@ def main():
     select_block(args.block)
     notes, header, rows = read_table()
     chosen = [row for row in rows if not args.ids or row["id"] in args.ids]
-    waiting = []
-    if args.block == "iommu":
-        waiting = [row for row in chosen if row["unit"] not in IOMMU_JOINED]
-        chosen = [row for row in chosen if row["unit"] in IOMMU_JOINED]
-        for row in waiting:
-            print(f"{row['id']}: not joined, the {row['unit']} unit's survivors have no test or proof yet", flush=True)
     if args.search:
         for row in chosen:
             row["catching_test"] = ""
@@ -382,8 +372,6 @@ def main():
             problems.append(f"{len(waived)} waivers, more than {WAIVERS_ALLOWED}")
     killed = sum(row["result"] == "killed" for row in chosen)
     print(f"mutants: {killed} of {len(chosen)} killed, results in {RESULTS.relative_to(ROOT)}")
-    if waiting:
-        print(f"mutants: {len(waiting)} rows of units not yet joined were not run")
     for problem in problems:
         print(f"mutants: {problem}")
     sys.exit(1 if problems else 0)
