@@ -135,7 +135,10 @@ CASES = (
     + [("tb_iommu_control", name, "default", 8) for name in CONTROL if name in FULL_SIZE_DIRECTED]
     + [("tb_iommu_random", "test_random_mix", "small", seed) for seed in (21, 22, 23, 24)]
     + [("tb_iommu_random", "test_random_mix", "default", seed) for seed in (25,)]
+    + [("tb_iommu_random", "test_random_mix", "small", 60)]
     + [("tb_iommu_random", "test_random_tables_under_traffic", "small", seed) for seed in (26, 27)]
+    + [("tb_iommu_thrash", "test_tlb_thrash", "small", 41)]
+    + [("tb_iommu_thrash", "test_tlb_thrash", "default", 43)]
     + [("tb_iommu_perf", name, "default", 31) for name in
        ("test_hit_throughput", "test_nested_write_bursts", "test_nested_read_bursts", "test_cold_nested_walk")]
 )
@@ -145,6 +148,10 @@ KNOWN_ISSUES = {
     "test_cold_nested_walk-default-31": ("10 cycles pass from the upstream AR to the first walk read, over "
                                          "the 8 cycles per read of the target; the reads themselves are 5 "
                                          "apart"),
+    "test_random_mix-small-60": ("a relaxed write of device 4 accepted 7 cycles after a CONT_CLEAR_ALL is "
+                                 "forwarded, while the model allows only its containment by an older write of "
+                                 "the device whose B (SLVERR) follows the clear; not yet known whether the RTL "
+                                 "or the model is wrong"),
 }
 
 
