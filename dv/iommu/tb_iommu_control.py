@@ -249,6 +249,52 @@ async def test_reset_under_traffic(dut):
 
 
 @cocotb.test()
+async def test_reset_with_local_responses(dut):
+    env, layout = await start(dut, table=TableConfig(latency=(4, 40)))
+    env.backpressure(b_busy=0.5, r_busy=0.5)
+    mapped = []
+    for device in (1, 2):
+        layout.device(device, s1_levels=4, s2_levels=4 if device == 2 else None)
+        for index in range(4):
+            page = 0x0500_0000 + index * PAGE
+            layout.map(device, page)
+            mapped.append((device, page))
+
+    # Device 3 has a stage-1 root and no mapping, so every transaction of it is terminated
+    layout.device(3, s1_levels=3)
+    unmapped = [(3, 0x0700_0000 + index * PAGE) for index in range(2)]
+
+    for round_index in range(4):
+        forwarded = Traffic(env, mapped, ids=4, gap=(0, 2))
+        terminated = Traffic(env, unmapped, ids=4, gap=(2, 8))
+        tasks = [cocotb.start_soon(forwarded.run(60)), cocotb.start_soon(terminated.run(20))]
+        await env.wait_cycles(env.rng.randrange(40, 160))
+        await env.apb.wait()
+        forwarded.running = False
+        terminated.running = False
+        await env.reset()
+        for task in tasks:
+            await task
+
+        await env.wait_cycles(2)
+        await env.regs.set_dct(env.builder.dct_base, LIMIT)
+        await env.regs.enable()
+        forwarded = Traffic(env, mapped, ids=4, gap=(0, 2))
+        terminated = Traffic(env, unmapped, ids=4, gap=(1, 6))
+        tasks = [cocotb.start_soon(forwarded.run(50)), cocotb.start_soon(terminated.run(15))]
+        for task in tasks:
+            await task
+        await forwarded.wait()
+        await terminated.wait()
+        require(forwarded.pendings and terminated.pendings, f"round {round_index}: no traffic after reset")
+        require(all(pending.resp == RESP_OKAY for pending in forwarded.pendings),
+                f"round {round_index}: an access to a mapped page failed after reset")
+        require(all(pending.resp == RESP_SLVERR for pending in terminated.pendings),
+                f"round {round_index}: an access to an unmapped page was not terminated after reset")
+    await env.finish()
+
+
+@cocotb.test()
 async def test_access_first_cycle_after_reset(dut):
     env = MmuEnv(dut, seed=cocotb.RANDOM_SEED, upstream="pins")
     await env.start(enable=False)

@@ -111,6 +111,7 @@ CONTROL = [
     "test_full_queues",
     "test_walk_errors_under_traffic",
     "test_reset_under_traffic",
+    "test_reset_with_local_responses",
     "test_access_first_cycle_after_reset",
     "test_two_misses_same_page",
     "test_read_behind_strict_write",
@@ -122,6 +123,7 @@ FULL_SIZE_DIRECTED = (
     "test_i2_fill_meets_hit",
     "test_full_queues",
     "test_reset_under_traffic",
+    "test_reset_with_local_responses",
 )
 
 CASES = (

@@ -817,3 +817,79 @@ async def reset_under_traffic(dut):
     expect(delivered == 100, f"{delivered} responses after the reset, expected 100")
     bench.findings.finish()
 
+
+async def meeting(bench, round_index):
+    """Terminated ID 9 and forwarded ID 5 wait together at a stalled upstream
+    port, with a younger forwarded ID 9 behind the termination and, in odd
+    rounds, an older one ahead of it."""
+    held = {"low": True}
+    for channel in CHANNELS:
+        bench.up_ready[channel] = lambda cycle: not held["low"]
+    bench.down_resp = lambda response, number: RESP_OKAY
+    bench.down_delay = (1, 3)
+    older = round_index % 2 == 1
+    local_first = round_index % 4 < 2
+    for channel in CHANNELS:
+        length = 3 if channel == "R" else 0
+        if older:
+            bench.forward(channel, 9, 0)
+        if local_first:
+            bench.terminate(channel, 9, length)
+            bench.forward(channel, 5, length)
+        else:
+            bench.forward(channel, 5, length)
+            bench.terminate(channel, 9, length)
+        bench.forward(channel, 9, 1 if channel == "R" else 0)
+    starts = {channel: len(bench.up_log[channel]) for channel in CHANNELS}
+    await bench.run_until(lambda: not any(bench.heads.values()), 60, "every transaction issued")
+    await bench.run(30)
+
+    # the free order between IDs is recorded only
+    held["low"] = False
+    await bench.drain()
+    first = {}
+    for channel in CHANNELS:
+        beats = 4 if channel == "R" else 1
+        log = bench.up_log[channel][starts[channel]:]
+        seen = [entry[3] for entry in log if entry[1] == 9]
+        expected = ([RESP_OKAY] if older else []) + [RESP_SLVERR] * beats + [RESP_OKAY] * (2 if channel == "R" else 1)
+        expect(seen == expected, f"round {round_index} {channel} ID 9 upstream responses {seen}, expected {expected}")
+        five = [entry[3] for entry in log if entry[1] == 5]
+        expect(five == [RESP_OKAY] * beats, f"round {round_index} {channel} ID 5 upstream responses {five}")
+        local = next(entry[0] for entry in log if entry[1] == 9 and entry[3] == RESP_SLVERR)
+        other = next(entry[0] for entry in log if entry[1] == 5)
+        first[channel] = "local ID 9" if local < other else "forwarded ID 5"
+    return f"round {round_index}: first upstream B {first['B']}, R {first['R']}"
+
+
+@cocotb.test()
+async def meetings_after_resets(dut):
+    bench = await started(dut, "meetings_after_resets", limit=60000)
+    figures = []
+    for round_index in range(8):
+        if round_index:
+            rng = bench.rng
+            bench.down_address_ready = lambda cycle: rng.random() < 0.7
+            for channel in CHANNELS:
+                bench.up_ready[channel] = lambda cycle: rng.random() < 0.5
+            bench.down_resp = None
+            bench.down_delay = (1, 6)
+            for _ in range(80):
+                channel = rng.choice(CHANNELS)
+                rid = rng.choice([5, 9, 0x80])
+                length = rng.randint(0, 3) if channel == "R" else 0
+                if rng.random() < 0.3:
+                    bench.terminate(channel, rid, length)
+                else:
+                    bench.forward(channel, rid, length)
+            await bench.run(rng.randint(20, 120))
+            await bench.reset_pulse(rng.randint(1, 4))
+            bench.findings.finish()
+
+            # every transaction in flight is dropped, and the downstream slave is reset too
+            fresh = RespBench(dut, f"meetings_after_resets {round_index}", limit=60000)
+            fresh.now = bench.now
+            bench = fresh
+        figures.append(await meeting(bench, round_index))
+        bench.findings.finish()
+    write_figure("meetings_after_resets", "\n".join(figures))

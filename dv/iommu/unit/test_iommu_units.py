@@ -127,12 +127,14 @@ RESP_TESTS = [
     "drain_random",
     "random_mix",
     "reset_under_traffic",
+    "meetings_after_resets",
 ]
 
 RESP_FULL = [
     "review_i1_interleave",
     "outstanding_room",
     "random_mix",
+    "meetings_after_resets",
 ]
 
 CASES = (
