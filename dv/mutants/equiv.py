@@ -82,13 +82,14 @@ def write_job(row, gold, gate, proofs, work):
     job.write_text("\n".join([
         "[options]",
         "mode prove",
+    ] + ([f"depth {row['depth']}"] if row.get("depth") else []) + [
         "",
         "[engines]",
         row["engine"],
         "",
         "[script]",
         f"read_slang -D AGL_NO_ASSERT -I . {' '.join(order)} --top {top}{params}",
-        f"prep -top {top}",
+        "prep -auto-top",
         "async2sync",
         "",
         "[files]",
