@@ -471,14 +471,20 @@ def _permits(r, w, u, access, check_u):
 # ============================================================================
 
 class _ContainEvent:
-    __slots__ = ("writer", "cycle", "device", "fallback", "ended", "maybe", "race")
+    __slots__ = ("writer", "low", "cycle", "device", "maybe", "fallback", "ended", "last_end",
+                 "fallback_ended", "fallback_last_end")
 
-    def __init__(self, writer, cycle):
+    def __init__(self, writer, low, cycle):
         self.writer = writer
+        self.low = low
         self.cycle = cycle
         self.device = writer.device
+        self.maybe = False
         self.fallback = False
         self.ended = INFINITY
+        self.last_end = INFINITY
+        self.fallback_ended = INFINITY
+        self.fallback_last_end = INFINITY
 
 
 # ============================================================================
@@ -513,6 +519,7 @@ class MmuModel:
         self.ambiguous = {}
         self._fault_cache = {}
         self._contain_cache = None
+        self._contain_open = set()
         self._contain_version = 0
         self.oldest_queued = {True: 0, False: 0}
 
@@ -866,7 +873,7 @@ class MmuModel:
         for read in self.reads[first:]:
             if read.state != LEFT_FORWARDED or not writer.older_than(read):
                 continue
-            if not event.fallback and read.device != writer.device:
+            if event.fallback is False and read.device != writer.device:
                 continue
             if self.containment(read) is True:
                 raise CheckError(f"{read} was forwarded at cycle {read.leave_cycle}, but {writer} "
@@ -915,50 +922,68 @@ class MmuModel:
         if self._contain_cache is not None and self._contain_cache[0] == self._contain_version:
             return self._contain_cache[1]
         events = []
-        timeline = []
+        live = []
         for writer in self.writes:
             if writer.state != LEFT_TERMINATED:
                 continue
             actions = {outcome.action for outcome in self.allowed_terminations(writer)}
             if FAULT not in actions:
                 continue
-            event = _ContainEvent(writer, writer.leave_cycle)
+
+            # A clear can fall on either side of an unseen termination, because
+            # the termination lies anywhere between acceptance and the edge
+            # that revealed it.
+            low = writer.leave_cycle if writer.term_exact else writer.cycle
+            event = _ContainEvent(writer, low, writer.leave_cycle)
             event.maybe = actions != {FAULT}
-            events.append(event)
-            timeline.append((writer.leave_cycle, 1, event))
-        for cycle, device in self.clears:
-            timeline.append((cycle, 0, device))
-        timeline.sort(key=lambda item: (item[0], item[1]))
-        table = []
-        fallback = []
-        for cycle, kind, item in timeline:
-            if kind == 0:
-                removed = [event for event in table if item is None or event.device == item]
-                for event in removed:
-                    event.ended = cycle
-                    table.remove(event)
-                if item is None:
-                    for event in fallback:
-                        event.ended = cycle
-                    fallback = []
-                continue
-            devices = {event.device for event in table}
-            if item.device in devices or len(devices) < self.contain_entries:
-                table.append(item)
+
+            # Table as this termination may find it
+            live = [older for older in live if not self._clear_between(older.cycle, low, older.device)]
+            certain = set()
+            possible = set()
+            for older in live:
+                possible.add(older.device)
+                if (not older.maybe and older.fallback is False
+                        and not self._clear_between(older.low, event.cycle, older.device)):
+                    certain.add(older.device)
+            if event.device in certain or len(possible - {event.device}) < self.contain_entries:
+                event.fallback = False
+            elif event.device not in possible and len(certain) >= self.contain_entries:
+                event.fallback = True
             else:
-                item.fallback = True
-                fallback.append(item)
-        for event in events:
-            writer = event.writer
-            event.race = None
-            if not writer.term_exact:
-                for cycle, device in self.clears:
-                    if writer.cycle < cycle <= event.cycle and (device is None or
-                                                                (device == event.device and not event.fallback)):
-                        event.race = cycle
-                        break
+                event.fallback = None
+
+            # Clears that may end it
+            event.fallback_ended = self._first_clear(event.low, None)
+            event.fallback_last_end = self._first_clear(event.cycle, None)
+            if event.fallback is True:
+                event.ended, event.last_end = event.fallback_ended, event.fallback_last_end
+            else:
+                event.ended = self._first_clear(event.low, event.device)
+                event.last_end = self._first_clear(event.cycle,
+                                                   event.device if event.fallback is False else None)
+            events.append(event)
+            if event.fallback is not True:
+                live.append(event)
         self._contain_cache = (self._contain_version, events)
+        self._contain_open = {event.device for event in live
+                              if self._first_clear(event.cycle, event.device) == INFINITY}
         return events
+
+    def _first_clear(self, after, device):
+        """First clear after `after` that ends a containment of `device`
+        (None: only CONT_CLEAR_ALL counts)."""
+        clears = self.clears
+        for index in range(bisect_right(clears, after, key=lambda clear: clear[0]), len(clears)):
+            cycle, cleared = clears[index]
+            if cleared is None or cleared == device:
+                return cycle
+        return INFINITY
+
+    def _clear_between(self, start, end, device):
+        """A clear after `start` and at or before `end` that removes `device`'s
+        entry (None: only CONT_CLEAR_ALL counts)."""
+        return self._first_clear(start, device) <= end
 
     def contain_table(self, cycle):
         """(entry devices by index, fallback) as CONT_STATUS shows them after `cycle`."""
@@ -989,23 +1014,25 @@ class MmuModel:
             writer = event.writer
             if writer is txn or not writer.older_than(txn):
                 continue
-            if not event.fallback and event.device != txn.device:
+            if event.device == txn.device:
+                first, last = event.ended, event.last_end
+            elif event.fallback is False:
                 continue
-            if txn.cycle >= event.ended:
+            else:
+                first, last = event.fallback_ended, event.fallback_last_end
+            if txn.cycle >= last:
                 continue
+
             # A faulting write, relaxed ones included, holds every younger read
             # until its termination, so no younger read escapes it
-            verdict = True
-            if event.maybe or (event.race is not None and txn.cycle >= event.race):
-                verdict = None
-            if verdict is True:
-                return True
-            if verdict is None:
+            if event.maybe or txn.cycle >= first or (event.device != txn.device and event.fallback is None):
                 result = None
+            else:
+                return True
 
         # Older writes still queued that may yet be terminated by a fault
         if result is False:
-            table_devices = {event.device for event in events if event.ended == INFINITY and not event.fallback}
+            table_devices = self._contain_open
             waiting = []
             for writer in self.writes[self.oldest_waiting(True):]:
                 if not writer.older_than(txn) or writer is txn:

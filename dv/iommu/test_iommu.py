@@ -150,10 +150,6 @@ KNOWN_ISSUES = {
     "test_cold_nested_walk-default-31": ("10 cycles pass from the upstream AR to the first walk read, over "
                                          "the 8 cycles per read of the target; the reads themselves are 5 "
                                          "apart"),
-    "test_random_mix-small-60": ("a relaxed write of device 4 accepted 7 cycles after a CONT_CLEAR_ALL is "
-                                 "forwarded, while the model allows only its containment by an older write of "
-                                 "the device whose B (SLVERR) follows the clear; not yet known whether the RTL "
-                                 "or the model is wrong"),
 }
 
 

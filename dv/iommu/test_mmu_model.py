@@ -760,6 +760,55 @@ def test_full_table_falls_back_to_all_devices():
     bench.read_reg(REG_CONT_STATUS, 0)
 
 
+def small_table_bench():
+    bench = Bench(contain_entries=2)
+    stage1 = bench.tables.stage1(4)
+    for device in range(1, 8):
+        bench.tables.device(device, stage1=stage1)
+    stage1.map(0x1000, 0x2000)
+    stage1.map(0x3000, 0x4000)
+    return bench
+
+
+def fill_table_across_clear_all(bench, seen):
+    """Faults of devices 2 and 3 and a CONT_CLEAR_ALL, then a fault of device 4.
+    With `seen` False the first two terminations are revealed only by their B
+    after the clear, so either side of the clear is allowed for them."""
+    first = bench.aw(0x9000, device=2, axi_id=2)
+    second = bench.aw(0xA000, device=3, axi_id=3)
+    bench.data(first)
+    bench.data(second)
+    bench.reg(REG_CONT_CLEAR_ALL, 0)
+    if seen:
+        bench.terminate(first)
+        bench.terminate(second)
+    bench.check.up_b(bench.tick(), 2, RESP_SLVERR)
+    bench.check.up_b(bench.tick(), 3, RESP_SLVERR)
+    third = bench.aw(0xB000, device=4, axi_id=4)
+    same = bench.aw(0x1000, device=2, axi_id=5)
+    stranger = bench.aw(0x3000, device=5, axi_id=6)
+    bench.terminate(third)
+    return same, stranger
+
+
+def test_fallback_open_when_entries_may_predate_clear_all():
+    bench = small_table_bench()
+    same, stranger = fill_table_across_clear_all(bench, seen=False)
+    assert bench.model.outcomes(same) == {forwarded(0x2000), CONTAINED_OUTCOME}
+    assert bench.model.outcomes(stranger) == {forwarded(0x4000), CONTAINED_OUTCOME}
+    bench.forward(same, pa=0x2000)
+    bench.forward(stranger, pa=0x4000)
+
+
+def test_fallback_certain_when_entries_follow_clear_all():
+    bench = small_table_bench()
+    same, stranger = fill_table_across_clear_all(bench, seen=True)
+    assert bench.model.outcomes(same) == {CONTAINED_OUTCOME}
+    assert bench.model.outcomes(stranger) == {CONTAINED_OUTCOME}
+    with pytest.raises(CheckError):
+        bench.forward(stranger, pa=0x4000)
+
+
 def test_contained_write_does_not_contain_again():
     bench, _ = contain_bench()
     data = bench.aw(0x9000, device=1)

@@ -112,9 +112,8 @@ The IOMMU figures are listed below. Each performance run uses the full-size buil
 |---|---|
 | cold walk, first read | `test_cold_nested_walk` fails and is listed as a known issue. A cold nested walk makes 25 table reads 5 cycles apart and broadcasts 7 cycles after the last read returns, but 10 cycles pass from the upstream AR to the first walk read (IOTLB lookup, walk request and grant, context step), over the 8 cycles per read of the target. The walk as a whole is within 25 reads of 108 cycles. |
 | mutants not yet joined | M06 and M08 (IOTLB replacement), M23 (R mux preference after reset) and M25 (a reset value of the write data router) survive every test, and the specification leaves replacement and the order between sources free, so no test of the specification can see M06, M08 and M23. The IOTLB, response unit and write data router rows therefore do not run in `make mutants` until each survivor has a test or an equivalence proof. M03 and M05 are waived as reset values overwritten before any read. |
-| random mix seed 60 | `test_random_mix` on seed 60 of the reduced build fails and is listed as a known issue. A relaxed write of device 4 accepted 7 cycles after a CONT_CLEAR_ALL is forwarded, while the model allows only its containment by an older write of the device that is answered SLVERR after the clear. Section 9 of the specification lets a clear inside that window take effect before or after the termination, and whether the RTL or the model is wrong has not been found yet. |
 | coverage, proofs and layout | IOMMU line, branch and cover-point coverage is not merged or gated, no SymbiYosys proof of the IOMMU exists, and the IOMMU has not been laid out. These follow in later work. |
-| model checks | The reference model accepts a superset of what the specification allows where an outcome depends on cache state it does not track: it counts every walk it considered as a possible fill, does not exclude fills of old-epoch walks and does not model the removal of overlapping IOTLB entries, so some stale uses would pass. It infers terminations from the ports, takes invalidation completion at the register read that sees BUSY low, checks the interrupt only when it changes, and does not check EVT_MISSES or EVT_WALK_READS exactly. The three 20,000-line performance runs compare each downstream address with the model's translation of its page instead of running the full checker, which is too slow at that length. |
+| model checks | The reference model accepts a superset of what the specification allows where an outcome depends on cache state it does not track: it counts every walk it considered as a possible fill, does not exclude fills of old-epoch walks and does not model the removal of overlapping IOTLB entries, so some stale uses would pass. It infers terminations from the ports, takes invalidation completion at the register read that sees BUSY low, checks the interrupt only when it changes, and does not check EVT_MISSES or EVT_WALK_READS exactly. Where a faulting write's termination was not seen, or it may have been contained instead, the model keeps both outcomes open for each later transaction that it may contain, directly or through the all-devices fallback, and judges each such transaction alone, so a set of outcomes that no single order of terminations and clears gives can pass. CONT_STATUS and CONT_DEVICE_i are still checked against one replay that takes every such write as a fault terminated at the edge that revealed it, so a read of them can fail where the specification allows the value. The three 20,000-line performance runs compare each downstream address with the model's translation of its page instead of running the full checker, which is too slow at that length. |
 | invalidation model size | The invalidation model has no configuration with both queues full, and leaves out faults, re-walks after a failed permission check, containment, local responses, write data, more than one AXI ID, downstream backpressure, more than one mapping change per run and more than one walk slot (Angelica-IOMMU Interface Specification, section 14). |
 | walk request order | A translation queue holds its walk request until it is granted, so an older entry that starts waiting later waits behind it, and a request whose entry has left through containment still takes a walk that serves nobody. |
 | system test limits | The system test keeps the containment table at 8 entries and reads CONT_STATUS only after traffic has drained, has no reset test and no relaxed flag, and serves the page tables from their own memory model. |
