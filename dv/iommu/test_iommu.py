@@ -137,7 +137,7 @@ CASES = (
     + [("tb_iommu_control", name, "default", 8) for name in CONTROL if name in FULL_SIZE_DIRECTED]
     + [("tb_iommu_random", "test_random_mix", "small", seed) for seed in (21, 22, 23, 24)]
     + [("tb_iommu_random", "test_random_mix", "default", seed) for seed in (25,)]
-    + [("tb_iommu_random", "test_random_mix", "small", 60)]
+    + [("tb_iommu_random", "test_random_mix", "small", seed) for seed in (42, 46, 47, 60)]
     + [("tb_iommu_random", "test_random_tables_under_traffic", "small", seed) for seed in (26, 27)]
     + [("tb_iommu_thrash", "test_tlb_thrash", "small", 41)]
     + [("tb_iommu_thrash", "test_tlb_thrash", "default", 43)]

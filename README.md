@@ -118,7 +118,6 @@ The IOMMU figures are listed below. Each performance run uses the full-size buil
 | walk request order | A translation queue holds its walk request until it is granted, so an older entry that starts waiting later waits behind it, and a request whose entry has left through containment still takes a walk that serves nobody. |
 | system test limits | The system test keeps the containment table at 8 entries and reads CONT_STATUS only after traffic has drained, has no reset test and no relaxed flag, and serves the page tables from their own memory model. |
 | FIXED and malformed WRAP bursts through both blocks | The IOMMU forwards FIXED and malformed WRAP bursts, and the bridge answers them SLVERR without opening containment (Interface Specification, section 8.3), so a strict flag written after such a data write is committed. Each block follows its own specification, but the pair does not keep a flag behind its data for these bursts. |
-| random mix on further seeds | `test_random_mix` on the reduced build fails on seeds 42, 46 and 47, which are not in the test list, with the unmutated RTL. In each run the checker rejects the containment outcome of one write: a strict write forwarded where the model allows only containment (seed 47), a downstream AW of a strict write that the model holds contained (seed 42), and a relaxed write terminated where the model allows only forwarding (seed 46). Whether the RTL or the reference model departs from section 9 of the Angelica-IOMMU Interface Specification has not been found. |
 | response rate near terminations | While a local response waits for older responses of its ID, the response unit samples each downstream B or R a cycle before taking it, which halves the downstream response rate of that channel until the local response has gone. |
 
 ## Repository
