@@ -153,12 +153,14 @@ clean:
 # Mutants
 # ============================================================================
 # Each table is drawn once by dv/mutants/draw.py (the IOMMU's with --block
-# iommu); this runs every row against its catching test at reduced sizes and
-# fails on any unwaived survivor
+# iommu). The IOMMU's table runs even after the bridge's fails, so that both
+# print their counts, and the target still fails at the end.
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
-	$(PYTHON) dv/mutants/run.py --block iommu --jobs $(JOBS)
+	status=0; \
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) || status=1; \
+	$(PYTHON) dv/mutants/run.py --block iommu --jobs $(JOBS) || status=1; \
+	exit $$status
 
 # ============================================================================
 # Layout and gate-level simulation

@@ -56,6 +56,9 @@ QUOTA_IOMMU = {
     "csr":    (2, 3),
 }
 
+HEADER = ["id", "unit", "class", "file", "line", "operator", "old", "new",
+          "catching_test", "result", "waiver", "proof", "known_issue"]
+
 BLOCKS = {
     "iocb":  (TABLE, QUOTA),
     "iommu": (TABLE_IOMMU, QUOTA_IOMMU),
@@ -163,16 +166,20 @@ def table_row(ident, unit, kind, rows, key):
     file, number = key.rsplit(":", 1)
     text = next(t for f, n, _, t in rows if f == file and n == int(number))
     name, new = fault(text)
-    return "\t".join([f"M{ident:02d}", unit, kind, file, number, name,
-                      text.strip(), new.strip(), "", "not run", ""])
+    values = {"id": f"M{ident:02d}", "unit": unit, "class": kind, "file": file, "line": number,
+              "operator": name, "old": text.strip(), "new": new.strip(), "result": "not run"}
+    return "\t".join(values.get(column, "") for column in HEADER)
 
 
 def append(block, unit, kind):
     """Add one row for a unit and class, drawn from lines not yet in the table."""
     table = BLOCKS[block][0]
     lines = table.read_text().splitlines()
-    taken = {(line.split("\t")[3], line.split("\t")[6]) for line in lines[2:]}
-    ident = max(int(line.split("\t")[0][1:]) for line in lines[2:]) + 1
+    entries = [line.split("\t") for line in lines if line.strip() and not line.startswith(("#", "id\t"))]
+    if lines and not any(line.split("\t") == HEADER for line in lines):
+        sys.exit(f"{table.relative_to(ROOT)} has another header than {' '.join(HEADER)}")
+    taken = {(entry[3], entry[6]) for entry in entries}
+    ident = max(int(entry[0][1:]) for entry in entries) + 1
     rows = [row for row in candidates(block, unit) if row[2] == kind and (row[0], row[3].strip()) not in taken]
     key = shuf([f"{file}:{number}" for file, number, _, _ in rows], 1)[0]
     lines.append(table_row(ident, unit, kind, rows, key))
@@ -193,7 +200,7 @@ def main():
         sys.exit(f"{table.relative_to(ROOT)} exists; later draws only append rows (--append UNIT CLASS)")
     out = ["# Deliberate test bugs. Each row is applied only to a copy of the RTL "
            "under build/mutants, never to the product.",
-           "id\tunit\tclass\tfile\tline\toperator\told\tnew\tcatching_test\tresult\twaiver"]
+           "\t".join(HEADER)]
     ident = 0
     for unit, (control, data) in quota.items():
         rows = candidates(block, unit)

@@ -12,6 +12,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -19,6 +20,11 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 RESULTS = WORK / "results.tsv"
+BLOCK = "iocb"
+
+# Equivalence proofs of surviving rows, read from the working tree like the tables
+EQUIV = ROOT / "dv" / "mutants" / "equiv.py"
+PROOFS = ROOT / "dv" / "mutants" / "equiv" / "proofs.tsv"
 
 # The bridge's table, or the IOMMU's with --block iommu: table, work folder,
 # file list and top that a mutated copy must still elaborate
@@ -36,7 +42,15 @@ REVISION = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output
 ROWS_REQUIRED = 30
 WAIVERS_ALLOWED = 2
 
-# Wall-clock limit of one test run; reaching it is no kill
+# Rows that came back after leaving the table unrun, on top of the 30 drawn.
+# M07 lost its line to the select rework before its first run, and it returns
+# with its original fault on the line that took over its job (merge_take).
+RESTORED = {
+    "iocb":  ["M07"],
+    "iommu": [],
+}
+
+# Wall-clock limit of one test run or proof; reaching it is no kill
 RUN_LIMIT_S = 1200
 
 # Compile jobs per mutant build
@@ -89,16 +103,29 @@ IOMMU_UNIT_ID = re.compile(r"test_iommu_unit\[([a-z_]+)-")
 # Table
 # ============================================================================
 
-def read_table():
-    lines = TABLE.read_text().splitlines()
+def read_table(path=None):
+    lines = (path or TABLE).read_text().splitlines()
     notes = [line for line in lines if line.startswith("#")]
-    lines = [line for line in lines if not line.startswith("#")]
+    lines = [line for line in lines if line.strip() and not line.startswith("#")]
     header = lines[0].split("\t")
     rows = []
     for line in lines[1:]:
         values = line.split("\t")
+        if len(values) > len(header):
+            sys.exit(f"mutants: {path or TABLE} has a line with more fields than its header: {line}")
         rows.append(dict(zip(header, values + [""] * (len(header) - len(values)))))
     return notes, header, rows
+
+
+def read_proofs():
+    """Proofs by name, or None when the table of proofs is missing."""
+    if not PROOFS.exists():
+        return None
+    _, header, rows = read_table(PROOFS)
+    missing = {"proof", "block", "rows", "control"} - set(header)
+    if missing:
+        sys.exit(f"mutants: {PROOFS.relative_to(ROOT)} lacks the columns {', '.join(sorted(missing))}")
+    return {row["proof"]: row for row in rows}
 
 
 def write_table(path, notes, header, rows):
@@ -247,15 +274,25 @@ def run_test(row, copy, test, log):
     return verdict(copy, report)
 
 
-def run_one(row):
-    copy = fresh_copy(row["id"])
+def mutated_copy(row, name):
+    """A fresh copy with the row applied, or the outcome that stops it."""
+    copy = fresh_copy(name)
     log = copy / "mutant.log"
     if not apply(row, copy):
-        return row["id"], "line gone", ""
+        return copy, log, "line gone"
     lint = command(copy, ["verilator", "--lint-only", "-Wno-fatal", "-f", FILELIST,
                           "--top-module", TOP], log)
     if lint != 0:
-        return row["id"], "does not build", ""
+        return copy, log, "does not build"
+    return copy, log, None
+
+
+def run_one(row):
+    if row["proof"]:
+        return run_proof(row)
+    copy, log, stop = mutated_copy(row, row["id"])
+    if stop:
+        return row["id"], stop, ""
     # A catching test that no longer fails leaves the search to the unit's tests
     tests = ([row["catching_test"]] if row["catching_test"] else []) + UNIT_TESTS[row["unit"]]
     outcome = (row["id"], "survived", "")
@@ -270,8 +307,74 @@ def run_one(row):
     return outcome
 
 
+# ============================================================================
+# Equivalence proofs
+# ============================================================================
+
+def prove(name, gate, log):
+    """Run one proof of the gold copy against a mutated copy; only exit 0 is equivalent."""
+    if not EQUIV.exists():
+        return "proof not run", f"{EQUIV.relative_to(ROOT)} is missing"
+    work = gate / "equiv"
+    shutil.rmtree(work, ignore_errors=True)
+    output = gate / f"equiv-{name}.log"
+    output.unlink(missing_ok=True)
+    code = command(gate, [sys.executable, str(EQUIV), "--proof", name, "--gold", str(WORK / "gold"),
+                          "--gate", str(gate), "--work", str(work)], output, limit=RUN_LIMIT_S)
+    with log.open("a") as handle:
+        handle.write(output.read_text(errors="replace"))
+    if code is None:
+        return "timed out", name
+
+    # A crash of the script also exits 1, so a verdict counts only beside its own line
+    said = re.findall(rf"^{re.escape(name)}\t(PASS|FAIL)\t", output.read_text(errors="replace"), re.MULTILINE)
+    if code == 0 and said == ["PASS"]:
+        return "equivalent", name
+    if code == 1 and said == ["FAIL"]:
+        return "not equivalent", name
+    return "undecided", name
+
+
+def proof_names(row):
+    return [name for name in row["proof"].replace(" ", "").split(",") if name]
+
+
+def run_proof(row):
+    """A row that proofs hold equivalent: prove it instead of running tests.
+
+    A module placed with different parameters has a proof per placement, and
+    the row is equivalent only when every one of them passes."""
+    for name in proof_names(row):
+        proof = PROOF_TABLE.get(name) if PROOF_TABLE is not None else None
+        if proof is None:
+            return row["id"], "proof not run", f"no proof {name} in {PROOFS.relative_to(ROOT)}"
+        if proof["block"] != BLOCK or row["id"] not in proof["rows"].replace(" ", "").split(","):
+            return row["id"], "proof not run", f"proof {name} does not name {BLOCK} row {row['id']}"
+    copy, log, stop = mutated_copy(row, row["id"])
+    if stop:
+        return row["id"], stop, ""
+    for name in proof_names(row):
+        result, _ = prove(name, copy, log)
+        if result != "equivalent":
+            return row["id"], result, name
+    return row["id"], "equivalent", row["proof"]
+
+
+def run_control(name, rows):
+    """The proof's control row, which tests kill, must come out not equivalent."""
+    proof = PROOF_TABLE[name]
+    control = next((row for row in rows if row["id"] == proof["control"]), None)
+    if control is None:
+        return name, proof["control"], "no such row"
+    copy, log, stop = mutated_copy(control, f"control-{name}")
+    if stop:
+        return name, proof["control"], stop
+    return name, proof["control"], prove(name, copy, log)[0]
+
+
 CHECKED = {}
 CHECKED_LOCK = threading.Lock()
+PROOF_TABLE = None
 
 
 def passes_unmutated(test):
@@ -314,7 +417,8 @@ def baseline(tests, jobs):
 
 def select_block(block):
     """Point the table, work folder, file list and unit tests at one block."""
-    global TABLE, WORK, RESULTS, FILELIST, TOP, UNIT_TESTS
+    global BLOCK, TABLE, WORK, RESULTS, FILELIST, TOP, UNIT_TESTS
+    BLOCK = block
     table, work, FILELIST, TOP = BLOCKS[block]
     TABLE = ROOT / "dv" / "mutants" / table
     WORK = ROOT / "build" / work
@@ -323,7 +427,39 @@ def select_block(block):
         UNIT_TESTS = IOMMU_UNIT_TESTS
 
 
+def outcome(row):
+    """A row's result, with a survivor split by how the table handles it."""
+    if row["result"] == "survived":
+        if row["waiver"]:
+            return "survived and waived"
+        if row["known_issue"]:
+            return "survived and known"
+        return "survived unhandled"
+    if row["result"] == "equivalent":
+        return "proved equivalent"
+    return row["result"]
+
+
+def row_problems(row):
+    result = row["result"]
+    if len([key for key in ("waiver", "proof", "known_issue") if row[key]]) > 1:
+        yield f"{row['id']} has more than one of waiver, proof and known issue"
+    if result in ("does not build", "line gone"):
+        yield f"{row['id']} {result}: it leaves the table and draw.py draws a replacement"
+    elif result == "survived" and not row["waiver"] and not row["known_issue"]:
+        yield f"{row['id']} survived without a waiver, proof or known issue"
+    elif result in ("timed out", "crashed", "no such test"):
+        yield f"{row['id']} {result}, which is no kill"
+    elif result == "not equivalent":
+        yield f"{row['id']} is not equivalent: proof {row['proof']} found a difference"
+    elif result == "undecided":
+        yield f"{row['id']} is undecided by proof {row['proof']}, which is no proof"
+    elif result == "proof not run":
+        yield f"{row['id']}: proof {row['proof']} did not run"
+
+
 def main():
+    global PROOF_TABLE
     parser = argparse.ArgumentParser()
     parser.add_argument("--block", choices=sorted(BLOCKS), default="iocb")
     parser.add_argument("--jobs", type=int, default=2)
@@ -331,49 +467,97 @@ def main():
     parser.add_argument("--search", action="store_true", help="ignore catching tests and search again")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
+    started = time.monotonic()
     select_block(args.block)
     notes, header, rows = read_table()
+    missing = [column for column in ("proof", "known_issue") if column not in header]
+    if missing:
+        sys.exit(f"mutants: {TABLE.relative_to(ROOT)} has no {' or '.join(missing)} column")
+    unknown = sorted(set(args.ids) - {row["id"] for row in rows})
+    if unknown:
+        sys.exit(f"mutants: no rows {', '.join(unknown)} in {TABLE.relative_to(ROOT)}")
     chosen = [row for row in rows if not args.ids or row["id"] in args.ids]
     if args.search:
         for row in chosen:
             row["catching_test"] = ""
-    tests = sorted({test for row in chosen
+
+    # Proofs and their controls
+    PROOF_TABLE = read_proofs()
+    own_proofs = {name: proof for name, proof in (PROOF_TABLE or {}).items() if proof["block"] == BLOCK}
+    if args.ids:
+        controls = sorted({name for row in chosen for name in proof_names(row) if name in own_proofs})
+    else:
+        controls = sorted(own_proofs)
+
+    tests = sorted({test for row in chosen if not row["proof"]
                     for test in ([row["catching_test"]] if row["catching_test"] else UNIT_TESTS[row["unit"]])})
     WORK.mkdir(parents=True, exist_ok=True)
-    if chosen:
+    if tests:
         baseline(tests, args.jobs)
+    if controls or any(row["proof"] for row in chosen):
+        fresh_copy("gold")
 
     workers = max(1, args.jobs // BUILD_JOBS)
+    checks = []
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        for ident, result, test in pool.map(run_one, chosen):
+        row_jobs = [pool.submit(run_one, row) for row in chosen]
+        control_jobs = [pool.submit(run_control, name, rows) for name in controls]
+        for job in row_jobs:
+            ident, result, test = job.result()
             row = next(row for row in rows if row["id"] == ident)
             row["result"] = result
             if result == "killed":
                 row["catching_test"] = test
-            print(f"{ident}: {result} {test}", flush=True)
+            print(f"{ident}: {outcome(row)} {test}", flush=True)
+        for job in control_jobs:
+            name, control, result = job.result()
+            checks.append((name, control, result))
+            print(f"{name}: control {control} {result}", flush=True)
     write_table(RESULTS, notes, header, rows)
     if args.update:
         write_table(TABLE, notes, header, rows)
 
     # The table's rules
-    problems = []
-    for row in chosen:
-        if row["result"] in ("does not build", "line gone"):
-            problems.append(f"{row['id']} {row['result']}: it leaves the table and draw.py draws a replacement")
-        elif row["result"] == "survived" and not row["waiver"]:
-            problems.append(f"{row['id']} survived without a waiver")
-        elif row["result"] in ("timed out", "crashed", "no such test"):
-            problems.append(f"{row['id']} {row['result']}, which is no kill")
+    problems = [problem for row in chosen for problem in row_problems(row)]
+    by_id = {row["id"]: row for row in rows}
+    for name, control, result in checks:
+        if result != "not equivalent":
+            problems.append(f"proof {name} cannot see a difference: its control {control} gave '{result}'")
+        elif by_id[control]["result"] != "killed":
+            problems.append(f"control {control} of proof {name} is not killed by a test "
+                            f"(result '{by_id[control]['result']}')")
+    restored = [ident for ident in RESTORED[BLOCK] if ident in by_id]
     if not args.ids:
-        if len(rows) != ROWS_REQUIRED:
-            problems.append(f"the table has {len(rows)} rows, not {ROWS_REQUIRED}")
+        for ident in sorted(set(RESTORED[BLOCK]) - set(restored)):
+            problems.append(f"restored row {ident} is missing from the table")
+        drawn = len(rows) - len(restored)
+        if drawn != ROWS_REQUIRED:
+            problems.append(f"the table has {drawn} drawn rows, not {ROWS_REQUIRED}")
         waived = [row["id"] for row in rows if row["waiver"]]
         if len(waived) > WAIVERS_ALLOWED:
             problems.append(f"{len(waived)} waivers, more than {WAIVERS_ALLOWED}")
-    killed = sum(row["result"] == "killed" for row in chosen)
-    print(f"mutants: {killed} of {len(chosen)} killed, results in {RESULTS.relative_to(ROOT)}")
+        for name, proof in own_proofs.items():
+            for ident in proof["rows"].replace(" ", "").split(","):
+                if ident and name not in proof_names(by_id.get(ident, {"proof": ""})):
+                    problems.append(f"proof {name} proves {ident}, but the table does not name it there")
+    if PROOF_TABLE is None and any(row["proof"] for row in chosen):
+        problems.append(f"{PROOFS.relative_to(ROOT)} is missing")
+
+    # Summary
+    counts = {}
+    for row in chosen:
+        counts[outcome(row)] = counts.get(outcome(row), 0) + 1
+    chosen_restored = sum(row["id"] in RESTORED[BLOCK] for row in chosen)
+    print(f"{BLOCK} mutants: results in {RESULTS.relative_to(ROOT)}, "
+          f"{(time.monotonic() - started) / 60:.0f} minutes")
+    print(f"{BLOCK} mutants: {'rows':<22}{len(chosen):>3} "
+          f"({len(chosen) - chosen_restored} drawn, {chosen_restored} restored)")
+    for label in ("killed", "proved equivalent", "survived and waived", "survived and known"):
+        print(f"{BLOCK} mutants: {label:<22}{counts.pop(label, 0):>3}")
+    for label, count in sorted(counts.items()):
+        print(f"{BLOCK} mutants: {label:<22}{count:>3}")
     for problem in problems:
-        print(f"mutants: {problem}")
+        print(f"{BLOCK} mutants: problem: {problem}")
     sys.exit(1 if problems else 0)
 
 

@@ -237,10 +237,11 @@ def run(module, build_name, seed):
     config = BUILDS[build_name]
     names = [name for mod, name, build_of, seed_of in CASES
              if (mod, build_of, seed_of) == (module, build_name, seed)]
+    # The seeds of one bench share a figure file, and under xdist another
+    # seed's run may remove it between any check and its use
     for name in names:
         figure = BUILD_DIR / "figures" / build_name / f"{name}.txt"
-        if figure.exists():
-            figure.unlink()
+        figure.unlink(missing_ok=True)
     folder = build_dir(build_name)
     test_dir = folder / "runs" / f"{module}_{seed}"
     results = test_dir / "results.xml"
@@ -315,9 +316,11 @@ def test_iommu_unit(case):
     module, name, build_name, seed = case
     results = run(module, build_name, seed)
     figure = BUILD_DIR / "figures" / build_name / f"{name}.txt"
-    if figure.exists():
+    try:
         sys.__stdout__.write("\n" + figure.read_text())
         sys.__stdout__.flush()
+    except FileNotFoundError:
+        pass
     problem = failure(results, name)
     if problem is None:
         return
