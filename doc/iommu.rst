@@ -889,7 +889,10 @@ A clear sees the table as it stood at the start of its cycle. A termination in
 the same cycle as a clear of its device therefore leaves the device contained.
 The termination of a write is not seen at the ports, and it falls between the
 write's acceptance and its B. A clear that completes in that interval can take
-effect before or after the termination, and both outcomes are allowed.
+effect before or after the termination, and both outcomes are allowed. The
+order also decides whether the write still holds a table entry when a later
+write is terminated, and so whether that later write sets the all-devices
+fallback.
 
 10. Registers
 =============
@@ -1385,9 +1388,10 @@ containment clear                        clear swept over the edges around a fau
 read gate                                reads behind strict and relaxed writes with the downstream AW channel stalled                                                                  no read forwarded ahead of an older strict write
 write data                               W beats ahead of their AW, long dropped bursts, downstream WREADY low                                                                          beats in order, dropped beats drained, B after the last beat
 walk-port errors                         errors at random reads in the random tests                                                                                                     records as the model gives, nothing cached
-reset under traffic                      ``rst_ni`` asserted with walks, commands, faults and responses pending                                                                         no transfer in reset, every register at its reset value, clean restart
+reset under traffic                      ``rst_ni`` asserted with walks, commands, faults and responses pending, then local and downstream responses waiting together                   no transfer in reset, every register at its reset value, clean restart, and section 6.4 after each reset
 first-cycle access                       AW, AR and APB access in the first cycle after reset                                                                                           AWREADY and ARREADY by the fourth edge, APB completes
 registers                                every register and field                                                                                                                       reset values, access types, PSLVERR cases and PSTRB of section 10
+IOTLB thrash                             more pages than IOTLB entries in every mode and page size, moving hot sets, a 2 MiB page split and joined, failing hits, commands              every check of the random mixes with the IOTLB full and refilling
 random mixes                             random tables, traffic, faults, table changes, invalidations, CTRL writes and backpressure, fixed seeds, default and reduced sizes             every downstream address and attribute, responses and their order, records and counters against the model
 targets                                  the runs of section 13                                                                                                                         the figures of section 13
 ======================================== ============================================================================================================================================== =========================================================================================================================
@@ -1418,8 +1422,9 @@ full containment table, clear           test_i5_table_full, test_i5_clear
 read gate                               test_read_behind_strict_write
 write data                              test_full_queues and every write test, response unit bench local_b_waits_drain
 walk-port errors                        test_walk_errors_under_traffic
-reset under traffic, first-cycle access test_reset_under_traffic, test_access_first_cycle_after_reset; response unit bench reset_under_traffic
+reset under traffic, first-cycle access test_reset_under_traffic, test_reset_with_local_responses, test_access_first_cycle_after_reset; response unit bench reset_under_traffic, meetings_after_resets
 registers                               test_registers
+IOTLB thrash                            test_tlb_thrash
 random mixes                            test_random_mix, test_random_tables_under_traffic; walker bench random_walks; response unit bench random_mix, drain_random
 targets                                 test_hit_throughput, test_nested_write_bursts, test_nested_read_bursts, test_cold_nested_walk (section 13); walker bench cold_nested_reads
 ======================================= ===================================================================================================================================================================================================================

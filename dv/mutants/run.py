@@ -262,8 +262,10 @@ def run_test(row, copy, test, log):
     report = copy / "build" / "mutant_report.xml"
     if report.exists():
         report.unlink()
+    # A unit's whole selection runs on the copy's two jobs, to stay inside the time limit
+    workers = ["-n", str(BUILD_JOBS), "--dist", "loadgroup"] if " -k " in test else []
     code = command(copy, [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
-                          f"--junitxml={report}", "-o", "junit_family=xunit1"] + selection_args(test),
+                          f"--junitxml={report}", "-o", "junit_family=xunit1"] + workers + selection_args(test),
                    log, limit=RUN_LIMIT_S)
     if code is None:
         return "timed out", ""
