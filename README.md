@@ -104,14 +104,15 @@ The IOMMU figures are listed below. Each performance run uses the full-size buil
 | Full-size synthesis (no negative setup slack at 2.604 ns) | 304,836 cells, 41,816 um2, 42,307 flops, no macros, worst setup slack on flop D pins before placement at the slow corner +706.2 ps (AR queue). Per unit: AW queue +755.5, AR queue +706.2, IOTLB +954.6, walker +1,011.2, walk caches +975.3, write data router +1,130.1, response unit +820.3, control +913.7 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,332.9 ps. Mapped in 24 minutes with the speed script | `make synth-iommu` | bebaed7 |
 | Invalidation model | both configurations pass with every cover point reached: one write and two reads 1,058,810 states in 150 s, two writes and one read 1,056,904 states in 131 s | `make model MODEL_RUNS=iommu_inv.m` | 2de89bf, run before a three-line comment of that revision was added |
 | Deliberate model bugs | all 12 deliberate test bugs of the invalidation model (section 14.4 of the Angelica-IOMMU Interface Specification, each applied to a copy) are caught with counterexamples of 7 to 17 steps | `make model-faulty MODEL_BUGS=iommu_inv.m` | 2de89bf, as above |
-| Mutants (30 faults, at most two waived) | 30 one-line faults drawn across the seven units (deliberate test bugs, applied to copies only). In one run of every row outside CI (1303947, and M26 again on 081b7b8 after its new check), 24 were killed and 6 survived. M03 and M05 are waived as reset values overwritten before any read. M06, M08, M23 and M25 survive (see Known issues), so only the 19 rows of the AW and AR queues, walker, walk caches and control unit run in `make mutants`, where 17 of the 19 are killed and the two waived rows survive | `make mutants` | 17acf14 |
+| Mutants (30 faults, at most two waived) | 30 one-line faults drawn across the seven units (deliberate test bugs, applied to copies only), every row run in `make mutants`. 24 are killed by tests. M03, M05 and M25 change only a reset value and are proved equivalent to the original from reset by SymbiYosys, each on a miter of its module and the mutated copy (`dv/mutants/equiv/`): M05 at DEPTH 16, M25 at full width, and M03 in the write and the read queue at DEPTH 2. Each proof fails on a row of the same module that tests kill (M24, M04, M01). M06 and M08 (the IOTLB's choice of victim) and M23 (the response mux's first source after reset) survive every test: M06 and M23 are waived, and M08 is a known issue. A full run took 30 minutes on 4 jobs | `make mutants` | dfcb1c9 (RTL as on 94e0326), proofs on 02258c8 |
 
 ### Known issues
 
 | Item | Reason |
 |---|---|
 | cold walk, first read | `test_cold_nested_walk` fails and is listed as a known issue. A cold nested walk makes 25 table reads 5 cycles apart and broadcasts 7 cycles after the last read returns, but 10 cycles pass from the upstream AR to the first walk read (IOTLB lookup, walk request and grant, context step), over the 8 cycles per read of the target. The walk as a whole is within 25 reads of 108 cycles. |
-| mutants not yet joined | M06 and M08 (IOTLB replacement), M23 (R mux preference after reset) and M25 (a reset value of the write data router) survive every test, and the specification leaves replacement and the order between sources free, so no test of the specification can see M06, M08 and M23. The IOTLB, response unit and write data router rows therefore do not run in `make mutants` until each survivor has a test or an equivalence proof. M03 and M05 are waived as reset values overwritten before any read. |
+| surviving IOMMU mutants | M06 and M08 change only which valid entry a fill replaces in a full IOTLB, and M23 only which source the response mux takes first when a local and a downstream response of another ID first wait together after reset. The specification leaves both free (Angelica-IOMMU Interface Specification, sections 5.1 and 6.4), so no test of it can see them, and they are not equivalent. `test_tlb_thrash`, `test_reset_with_local_responses` and the response unit bench's `meetings_after_resets` were written against them, check rules of the specification and pass, and the mutants survive them (M06 and M08 raise EVT_MISSES by about 17 percent in the thrash). Two rows are waived, so M08 stays in the table as a known issue beyond the two waivers. |
+| equivalence proofs | The reset-value proofs compare internal payload ports of a unit only while their valid is high (the translation queue's lookup, walk, fault, local response and route payloads, the front end's line and write-buffer payloads), because those registers hold no reset. That no consumer reads them otherwise was read in part, not proved. M03 of the IOMMU is proved at DEPTH 2 and 4, and DEPTH 16 gave no verdict within 15 minutes. The bridge's M03 is proved at the front end with B_SLOTS 4 by k-induction at depth 2 with strengthening assertions. The splitter's second placement, in the read engine, leaves `line_first_o` unread, which was read, not proved. eqy was tried on these rows and is not used: its default sat strategy passed rows that tests kill (its initial-state options contradict each other after `formalff -ff2anyinit`), and its sby strategy compares next-state functions from any state, which a reset-value fault changes by construction. |
 | coverage, proofs and layout | IOMMU line, branch and cover-point coverage is not merged or gated, no SymbiYosys proof of the IOMMU exists, and the IOMMU has not been laid out. These follow in later work. |
 | model checks | The reference model accepts a superset of what the specification allows where an outcome depends on cache state it does not track: it counts every walk it considered as a possible fill, does not exclude fills of old-epoch walks and does not model the removal of overlapping IOTLB entries, so some stale uses would pass. It infers terminations from the ports, takes invalidation completion at the register read that sees BUSY low, checks the interrupt only when it changes, and does not check EVT_MISSES or EVT_WALK_READS exactly. Where a faulting write's termination was not seen, or it may have been contained instead, the model keeps both outcomes open for each later transaction that it may contain, directly or through the all-devices fallback, and judges each such transaction alone, so a set of outcomes that no single order of terminations and clears gives can pass. CONT_STATUS and CONT_DEVICE_i are still checked against one replay that takes every such write as a fault terminated at the edge that revealed it, so a read of them can fail where the specification allows the value. The three 20,000-line performance runs compare each downstream address with the model's translation of its page instead of running the full checker, which is too slow at that length. |
 | invalidation model size | The invalidation model has no configuration with both queues full, and leaves out faults, re-walks after a failed permission check, containment, local responses, write data, more than one AXI ID, downstream backpressure, more than one mapping change per run and more than one walk slot (Angelica-IOMMU Interface Specification, section 14). |
@@ -151,7 +152,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, boolecto
 | `make test` | builds every testbench in parallel, then runs the unit, top-level and system tests of both blocks and the IOMMU reference model's own tests (directed, random on fixed seeds, performance targets) on `JOBS` workers (default one per core), with line, branch and cover-point coverage in every build | yes |
 | `make coverage` | merges the coverage of the bridge's test runs and prints line and branch coverage of the bridge's `rtl/` per unit and in total, and the cover points. It fails below 90% lines or branches or while a cover point is unhit. Exclusions are in `dv/coverage/exclusions.tsv`, cover points in `dv/coverage/cover_points.tsv`. The IOMMU's coverage is not merged yet | yes |
 | `make formal` | every SymbiYosys task of `dv/formal/` must end PASS, so an undecided proof fails | yes |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` and `dv/mutants/mutants_iommu.tsv` to a copy, builds it at reduced sizes and runs its catching test. It fails on an unwaived survivor, a row that does not build or whose line is gone, a crash or a time-out | yes |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` and `dv/mutants/mutants_iommu.tsv` to a copy, builds it at reduced sizes and runs its catching test, or, for a row with a proof, proves it equivalent with `dv/mutants/equiv.py` and checks that the proof fails on its control row. It prints the counts of each table and fails on a survivor that is neither waived nor a known issue, more than two waivers, a proof that does not pass or whose control passes, a row that does not build or whose line is gone, a crash or a time-out | yes |
 | `make model` | rumur on the protocol models of both blocks (`MODEL_RUNS` picks configurations) | no |
 | `make model-faulty` | copies of the message model and the IOMMU invalidation model with deliberate test bugs, each of which must fail with a counterexample (`MODEL_BUGS` picks bugs) | no |
 | `make regress` | the four random top-level tests on seeds 1001 to 1050 on each reduced build | no |
@@ -179,7 +180,7 @@ The results are listed below. The revision is the commit measured. The RTL of th
 | Test cases | 474 cases of both blocks: 473 passed and the IOMMU's known issue `test_cold_nested_walk` failed as expected, in 15.1 minutes on 4 workers beside a unit layout and proof runs | `make test` | 7910767 |
 | Coverage (target 90% of lines and of branches, every cover point hit) | 212 runs merged: 99.0% of lines (2,090 of 2,112) and 99.2% of branches (623 of 628) of `rtl/`, with 272 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.2% and 97.6%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.9%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 7910767 |
 | Proofs | all 16 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included, with strengthening invariants on the forced queue and the head turn that are proved with them), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded (abc bmc3) at four trackers: a ready head retires within 6 cycles counted while a DAT.O credit is free or not needed, to depth 20, and forced commits are selected in the order of their forces, with head turns at least two in-order selects apart, to depth 16. By k-induction (yices, depth 18): every snoop is answered within 16 cycles of its arrival on SNP while the bridge's DAT.O and RSP.S counters have credits in its first 16 cycles, and a parked snoop retires within 12 cycles of its decision while DAT.O has credits, with the fabric engine's SNP input, snoop stage, SNP credit return and RSP.S counter and the decision stage with eight answer slots, and a home that may withhold RSP.S and DAT.O credits for any stretch. A cover run reaches a snoop answered behind seven others after a lack. Bounded: one live grant per line in a four-record snoop unit to depth 16. A version of the snoop harness that still modelled the snoop FIFO and the admission limit found a 38-step trace on the revision before the SNP credit change, and the head bound fails at step 13 on the revision before the commit select change | `make formal` | a7a0414 |
-| Mutants (30 faults, at most two waived) | 30 one-line faults (deliberate test bugs, applied to copies only), each built at reduced sizes and run against its catching test: 29 killed, and M03 survives, waived as equivalent (a reset value overwritten before any read). M09 left the table because the age-matrix rework removed its line, and M34 was drawn in its place. M22 left it because the snoop FIFO became one register stage, and M35 was drawn in its place (`draw.py --append fabric control`). `dv/mutants/mutants.tsv` names each catching test | `make mutants` | a7a0414 |
+| Mutants (30 faults, at most two waived) | 31 rows (deliberate test bugs, applied to copies only): the 30 drawn and M07, which left the table unrun when the select rework rewrote its line and is restored with its original fault on the line that took over its job. 30 are killed by tests (M07 by the ordering engine's assertion `a_merge_done_expected` in its unit bench), and M03 is proved equivalent from reset at the front end (`front_walk`), so no row is waived. M09, M12, M13 and M22 left the table, each killed, when their lines were removed, and M32 to M35 were drawn in their places. `dv/mutants/mutants.tsv` names each catching test or proof. A full run took 14 minutes on 4 jobs | `make mutants` | dfcb1c9 (RTL as on 94e0326), M03 on 02258c8 |
 | CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME passed in 83 minutes on eight cores with no other run beside it: the tests took 10 minutes, the proofs about 50 (the forced order task 26 minutes and the snoop bound 10), and both mutant tables about 35 | `.ci/run` | a7a0414 |
 | Protocol models | all twenty configurations pass, each with every enabled cover point reached and under the five-minute limit: snoop 130,007 states in 24 s, retry 1,343,434 in 246 s, fault 1,024,261 in 154 s, two-window containment 632,457 in 100 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 20 s, faulted partial write 48,526 in 5 s, two reads across two clears 1,222,740 in 92 s, read with a faulted partial write 1,008,887 in 79 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 42 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 91 s, poisoned `READ_DATA` 312,966 in 28 s, phantom read with `ERROR` and a clear 1,575,810 in 141 s, `COMP` with error 1,007,202 in 124 s, two reads of the last line 313,085 in 25 s, phantom read with a timeout and a clear 2,283,882 in 184 s, three windows with a relaxed write 1,667,077 in 158 s, pipeline model 42,352 in 2 s. One run of the target, 91 minutes in all with the verifier builds, at a load average of 8 to 19 beside the layouts | `make model` | 843ed1e |
 | Deliberate model bugs | all ten deliberate test bugs of the Interface Specification, section 12.5 (five read-gate bugs and one bug for each of the five newest configurations, each applied to a copy of the model) are caught, each with a counterexample of 6 to 25 steps. 23 minutes in all | `make model-faulty` | 843ed1e |
