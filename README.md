@@ -129,7 +129,7 @@ The IOMMU figures are listed below. Each performance run uses the full-size buil
 | `dv/tb/`, `dv/tests/`, `dv/unit/` | bridge cocotb testbenches (one bridge, two bridges on one home, ordering engine, read reorder buffer, snoop unit), home models, reference model and tests |
 | `dv/iommu/`, `dv/system/` | IOMMU reference model with its own tests, top-level testbench, walker and response unit benches, and the system test of the IOMMU in front of the bridge |
 | `dv/protocol/`, `dv/formal/` | Murphi models of the fabric protocol, the hazard pipeline and IOMMU invalidation, and SymbiYosys proofs of the ordering engine, index pool, B-slot ring, snoop unit and read reorder buffer |
-| `dv/coverage/`, `dv/mutants/`, `dv/gls/` | coverage exclusions and cover points, the two mutant tables (deliberate test bugs, applied to copies only) and their runner, and the netlist simulation |
+| `dv/coverage/`, `dv/mutants/`, `dv/gls/` | coverage exclusions and cover points, the two mutant tables (deliberate test bugs, applied to copies only), their runner and the equivalence proofs of rows that tests cannot kill, and the netlist simulation |
 | `doc/` | Interface Specification (`interface.rst`), Angelica-IOMMU Interface Specification (`iommu.rst`), Design Review (`design_review.rst`) and Physical Layout (`physical.rst`) |
 | `syn/`, `sw/` | synthesis and elaboration scripts and constraints, the unit layout flow in `syn/pnr/`, and the C register headers |
 
