@@ -104,7 +104,7 @@ The IOMMU figures are listed below. Each performance run uses the full-size buil
 | Full-size synthesis (no negative setup slack at 2.604 ns) | 304,836 cells, 41,816 um2, 42,307 flops, no macros, worst setup slack on flop D pins before placement at the slow corner +706.2 ps (AR queue). Per unit: AW queue +755.5, AR queue +706.2, IOTLB +954.6, walker +1,011.2, walk caches +975.3, write data router +1,130.1, response unit +820.3, control +913.7 ps. No data endpoint fails, every output is driven by a flop, and the worst output path leaves 1,332.9 ps. Mapped in 24 minutes with the speed script | `make synth-iommu` | bebaed7 |
 | Invalidation model | both configurations pass with every cover point reached: one write and two reads 1,058,810 states in 150 s, two writes and one read 1,056,904 states in 131 s | `make model MODEL_RUNS=iommu_inv.m` | 2de89bf, run before a three-line comment of that revision was added |
 | Deliberate model bugs | all 12 deliberate test bugs of the invalidation model (section 14.4 of the Angelica-IOMMU Interface Specification, each applied to a copy) are caught with counterexamples of 7 to 17 steps | `make model-faulty MODEL_BUGS=iommu_inv.m` | 2de89bf, as above |
-| Mutants (30 faults, at most two waived) | 30 one-line faults drawn across the seven units (deliberate test bugs, applied to copies only), every row run in `make mutants`. 24 are killed by tests. M03, M05 and M25 change only a reset value and are proved equivalent to the original from reset by SymbiYosys, each on a miter of its module and the mutated copy (`dv/mutants/equiv/`): M05 at DEPTH 16, M25 at full width, and M03 in the write and the read queue at DEPTH 2. Each proof fails on a row of the same module that tests kill (M24, M04, M01). M06 and M08 (the IOTLB's choice of victim) and M23 (the response mux's first source after reset) survive every test: M06 and M23 are waived, and M08 is a known issue. A full run took 30 minutes on 4 jobs | `make mutants` | dfcb1c9 (RTL as on 94e0326), proofs on 02258c8 |
+| Mutants (30 faults, at most two waived) | 30 one-line faults drawn across the seven units (deliberate test bugs, applied to copies only), every row run in `make mutants`. 24 are killed by tests. M03, M05 and M25 change only a reset value and are proved equivalent to the original from reset by SymbiYosys, each on a miter of its module and the mutated copy (`dv/mutants/equiv/`): M05 at DEPTH 16, M25 at full width, and M03 in the write and the read queue at DEPTH 2. Each proof fails on a row of the same module that tests kill (M24, M04, M01). M06 and M08 (the IOTLB's choice of victim) and M23 (the response mux's first source after reset) survive every test: M06 and M23 are waived, and M08 is a known issue. In CI the table printed 24 killed, 3 proved equivalent, 2 survived and waived and 1 survived and known, with every proof's control found not equivalent, in 16 minutes on 8 jobs | `make mutants` (in `.ci/run`) | a8e7c94 |
 
 ### Known issues
 
@@ -177,11 +177,11 @@ The results are listed below. The revision is the commit measured. The RTL of th
 | 50/50 mix, single-line transfers (same target) | 1.853 lines per cycle, 20,480 lines, 7.0% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single`) | `make test` | 7910767 |
 | 50/50 mix, single-line transfers, 150-cycle `COMP` for the B-slot budget (same target) | 1.852 lines per cycle, 20,480 lines, 7.1% of grants snooped, longest snoop 8 cycles (`test_mix_throughput_single_long_comp`) | `make test` | 7910767 |
 | Lint and elaboration of the three builds | clean | `make lint`, `make elab` | 7910767 |
-| Test cases | 474 cases of both blocks: 473 passed and the IOMMU's known issue `test_cold_nested_walk` failed as expected, in 15.1 minutes on 4 workers beside a unit layout and proof runs | `make test` | 7910767 |
-| Coverage (target 90% of lines and of branches, every cover point hit) | 212 runs merged: 99.0% of lines (2,090 of 2,112) and 99.2% of branches (623 of 628) of `rtl/`, with 272 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.2% and 97.6%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.9%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit. The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 7910767 |
+| Test cases | 486 cases of both blocks: 485 passed and the IOMMU's known issue `test_cold_nested_walk` failed as expected, in 8.6 minutes on 4 workers beside the proofs | `make test` (in `.ci/run`) | a8e7c94 |
+| Coverage (target 90% of lines and of branches, every cover point hit) | 212 runs merged: 99.0% of lines (2,090 of 2,112) and 99.2% of branches (623 of 628) of `rtl/`, with 272 checker lines excluded. Lines and branches per unit: buffer 100% and 100%, common 94.2% and 98.0%, control 100% and 100%, fabric 99.2% and 97.6%, front end 99.6% and 98.9%, merge 100% and 100%, ordering 99.2% and 98.9%, read 100% and 100%, snoop 98.1% and 100%, packages and top 100% of lines with no branches. All 29 cover points are hit (the same figures again on a8e7c94). The remaining holes are constant functions folded at build time, the read-during-write case of the RAM model and short arms in the commit select, the retry tree and the burst splitter | `make coverage` | 7910767 |
 | Proofs | all 16 tasks PASS. Unbounded (abc pdr): the ordering engine at four trackers with the snoop query free to carry a grant (exactly-once in-order commit, a granted head with DAT.O credit retires within 7 cycles, every forced line retires forced, one forced during its merge included, with strengthening invariants on the forced queue and the head turn that are proved with them), the index pool at 4 and 8 entries and the B-slot ring at 4 slots (no index handed out twice, every returned index was taken, free plus taken constant, allocation succeeds whenever an entry is free), the read reorder buffer at four trackers (delivered once, after arrival, in ID order) and its delivery bound at two trackers (6 cycles with RREADY high). Bounded (abc bmc3) at four trackers: a ready head retires within 6 cycles counted while a DAT.O credit is free or not needed, to depth 20, and forced commits are selected in the order of their forces, with head turns at least two in-order selects apart, to depth 16. By k-induction (yices, depth 18): every snoop is answered within 16 cycles of its arrival on SNP while the bridge's DAT.O and RSP.S counters have credits in its first 16 cycles, and a parked snoop retires within 12 cycles of its decision while DAT.O has credits, with the fabric engine's SNP input, snoop stage, SNP credit return and RSP.S counter and the decision stage with eight answer slots, and a home that may withhold RSP.S and DAT.O credits for any stretch. A cover run reaches a snoop answered behind seven others after a lack. Bounded: one live grant per line in a four-record snoop unit to depth 16. A version of the snoop harness that still modelled the snoop FIFO and the admission limit found a 38-step trace on the revision before the SNP credit change, and the head bound fails at step 13 on the revision before the commit select change | `make formal` | a7a0414 |
-| Mutants (30 faults, at most two waived) | 31 rows (deliberate test bugs, applied to copies only): the 30 drawn and M07, which left the table unrun when the select rework rewrote its line and is restored with its original fault on the line that took over its job. 30 are killed by tests (M07 by the ordering engine's assertion `a_merge_done_expected` in its unit bench), and M03 is proved equivalent from reset at the front end (`front_walk`), so no row is waived. M09, M12, M13 and M22 left the table, each killed, when their lines were removed, and M32 to M35 were drawn in their places. `dv/mutants/mutants.tsv` names each catching test or proof. A full run took 14 minutes on 4 jobs | `make mutants` | dfcb1c9 (RTL as on 94e0326), M03 on 02258c8 |
-| CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME passed in 83 minutes on eight cores with no other run beside it: the tests took 10 minutes, the proofs about 50 (the forced order task 26 minutes and the snoop bound 10), and both mutant tables about 35 | `.ci/run` | a7a0414 |
+| Mutants (30 faults, at most two waived) | 31 rows (deliberate test bugs, applied to copies only): the 30 drawn and M07, which left the table unrun when the select rework rewrote its line and is restored with its original fault on the line that took over its job. 30 are killed by tests (M07 by the ordering engine's assertion `a_merge_done_expected` in its unit bench), and M03 is proved equivalent from reset at the front end (`front_walk`), so no row is waived. M09, M12, M13 and M22 left the table, each killed, when their lines were removed, and M32 to M35 were drawn in their places. `dv/mutants/mutants.tsv` names each catching test or proof. In CI the table printed 30 killed and 1 proved equivalent, with the proof's control found not equivalent, in 6 minutes on 8 jobs | `make mutants` (in `.ci/run`) | a8e7c94 |
+| CI time (aim half an hour) | `.ci/run` on a fresh clone with an empty HOME passed in 47 minutes on eight cores with no other run beside it: the tests took 9 minutes, the proofs 25 beside them (the forced order task 13 minutes and the snoop bound 6), the bridge's mutant table 6 and the IOMMU's 16 | `.ci/run` | a8e7c94 |
 | Protocol models | all twenty configurations pass, each with every enabled cover point reached and under the five-minute limit: snoop 130,007 states in 24 s, retry 1,343,434 in 246 s, fault 1,024,261 in 154 s, two-window containment 632,457 in 100 s, phantom-owner read 500,527 in 88 s, read under resource shortage 177,958 in 20 s, faulted partial write 48,526 in 5 s, two reads across two clears 1,222,740 in 92 s, read with a faulted partial write 1,008,887 in 79 s, phantom with `ERROR` 729,228 in 64 s, phantom with a timeout 565,770 in 42 s, two reads with relaxed and partial writes 97,775 in 7 s, three windows 827,881 in 91 s, poisoned `READ_DATA` 312,966 in 28 s, phantom read with `ERROR` and a clear 1,575,810 in 141 s, `COMP` with error 1,007,202 in 124 s, two reads of the last line 313,085 in 25 s, phantom read with a timeout and a clear 2,283,882 in 184 s, three windows with a relaxed write 1,667,077 in 158 s, pipeline model 42,352 in 2 s. One run of the target, 91 minutes in all with the verifier builds, at a load average of 8 to 19 beside the layouts | `make model` | 843ed1e |
 | Deliberate model bugs | all ten deliberate test bugs of the Interface Specification, section 12.5 (five read-gate bugs and one bug for each of the five newest configurations, each applied to a copy of the model) are caught, each with a counterexample of 6 to 25 steps. 23 minutes in all | `make model-faulty` | 843ed1e |
 | Regression (every run passes) | 600 runs of `test_random_mixed`, `test_phantom_dirty_lines_random`, `test_fault_mix` and `test_fault_mix_dense` on seeds 1001 to 1050 and the three reduced builds all passed, in 59.7 minutes on 3 workers beside five unit layouts and a synthesis | `make regress` | 97c75b8 |
@@ -198,7 +198,7 @@ Each entry below is a failing test, a missed target, an unmet check or a known w
 | Item | Reason |
 |---|---|
 | merge window not reachable at the ports | A snoop is decided at least four cycles after it arrives, and a `GRANT_DATA` merge ends in the third cycle after its arrival, so with a home that keeps rules 3 and 4 of the fabric protocol (Interface Specification, section 3.5) no snoop is decided during a merge. The forced commit of a line that is merging at the decision is therefore exercised only by the unit tests and proof of the ordering engine, and `agl_iocb.c_head_snoop_merging`, `agl_iocb.c_relaxed_snoop_merging` and `agl_wr_order.c_forced_after_merge` are not hit by top-level tests. Such a commit can be selected up to four cycles later than a plain forced commit, and the snoop answer proof assumes that no owner is merging at its decision, so this case is outside the proof. |
-| CI time | `.ci/run` on a fresh clone of a7a0414 with an empty HOME passed in 83 minutes on eight cores. The proofs alone take about 50 minutes, most of it the bounded forced order proof of the ordering engine (26 minutes at depth 16) and the snoop proofs, which run one after another. The two-hour limit on a two-core machine was not measured, and the half-hour aim is missed. |
+| CI time | `.ci/run` on a fresh clone of a8e7c94 with an empty HOME passed in 47 minutes on eight cores, 36 minutes less than the 83 of a7a0414 with the same proofs, which took 25 minutes this time against about 50. The longest parts are the bounded forced order proof of the ordering engine (13 minutes at depth 16), the snoop proofs, which run one after another, and the IOMMU's mutant table (16 minutes, most of it the three surviving rows running every reduced-size IOMMU test). The two-hour limit on a two-core machine was not measured, and the half-hour aim is missed. |
 | fault mix limits | `test_fault_mix` opens one window at a time, keeps AW and AR quiet around each clear and puts every fault on a line of its own. `test_fault_mix_dense` lifts these limits, but it binds a fault only to a request whose sender the model can name, never snoops or retries its victim lines at random, has no reset, checks the AR hold only in the cycle after a clear that closes a window, reads the window registers only after the final drain, and issues no clear while the model keeps more than 256 possible retirement orders. Where the ports do not show when a failed line retired, it accepts every order the specification allows. |
 | timeout test limits | The timeout tests check the error log only up to its eight entries and the overflow bit in each round, so a line beyond the eighth is checked through its response alone. They allow 10 cycles between a request at the port and the start of its wait, test no timed-out retried read, and change TIMEOUT only while the bridge is idle. |
 | reissue order checks | The reissue order tests judge each credited request against the requests retried at least 16 cycles before its `CRD_GRANT`, not against the take-up edge of section 3.5, rule 6 of the Interface Specification, so a pick that is late by fewer than 16 cycles passes. REQ.W and REQ.R are not ordered against each other, so a credited write and a credited read that could have answered their credit grants in either order are accepted in either order. The write-first rule for equal ages (section 3.7) is checked only with one credit grant outstanding at a time (`test_reissue_order_equal_ages`). |
