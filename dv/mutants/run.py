@@ -337,8 +337,13 @@ def prove(name, gate, log):
     return "undecided", name
 
 
+def names(text):
+    """The entries of a comma-separated list, as the proof and rows columns hold them."""
+    return [name for name in text.replace(" ", "").split(",") if name]
+
+
 def proof_names(row):
-    return [name for name in row["proof"].replace(" ", "").split(",") if name]
+    return names(row["proof"])
 
 
 def run_proof(row):
@@ -350,7 +355,7 @@ def run_proof(row):
         proof = PROOF_TABLE.get(name) if PROOF_TABLE is not None else None
         if proof is None:
             return row["id"], "proof not run", f"no proof {name} in {PROOFS.relative_to(ROOT)}"
-        if proof["block"] != BLOCK or row["id"] not in proof["rows"].replace(" ", "").split(","):
+        if proof["block"] != BLOCK or row["id"] not in names(proof["rows"]):
             return row["id"], "proof not run", f"proof {name} does not name {BLOCK} row {row['id']}"
     copy, log, stop = mutated_copy(row, row["id"])
     if stop:
@@ -539,8 +544,8 @@ def main():
         if len(waived) > WAIVERS_ALLOWED:
             problems.append(f"{len(waived)} waivers, more than {WAIVERS_ALLOWED}")
         for name, proof in own_proofs.items():
-            for ident in proof["rows"].replace(" ", "").split(","):
-                if ident and name not in proof_names(by_id.get(ident, {"proof": ""})):
+            for ident in names(proof["rows"]):
+                if name not in proof_names(by_id.get(ident, {"proof": ""})):
                     problems.append(f"proof {name} proves {ident}, but the table does not name it there")
     if PROOF_TABLE is None and any(row["proof"] for row in chosen):
         problems.append(f"{PROOFS.relative_to(ROOT)} is missing")
